@@ -1,0 +1,204 @@
+Uppsala-DTE microarchitecture
+=============================
+
+This guide is for the integrator and for anyone changing the RTL. The
+ports, registers and behaviour seen from outside are specified in the
+interface specification. Here you find how the block is built, how the
+units talk to each other and where the cycles of the latency budget go.
+
+The block runs on one clock and one asynchronous reset. It has no
+synchronizers because the host ports arrive already synchronized.
+
+Units
+-----
+
+.. code-block:: text
+
+   feed ──► ud_ingress ──► ud_sched ──grants──► ud_cmp ──merge──► ud_leafvec
+               │             ▲   │                 ▲                 │
+               │             │   └──operand vectors┘                 │ exit leaf
+               │             │                                       ▼
+               │             └──────── score admission ───────► ud_score
+               │                                                     │ sums
+               ▼                                                     ▼
+            ud_regs ◄──── counters, faults ──── ud_egress ◄──── ud_decide
+          (APB, AXI)                              │
+                                                  └──► decisions
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - ``ud_ingress``
+     - Frame and message parsing, field extraction into comparison keys,
+       landed masks and known-byte counts, truncation, frame close
+   * - ``ud_sched``
+     - Subscriptions, contexts and feature-vector queues, the issuing
+       context, row pointers and readiness, per-bank arbitration
+       (``ud_sched_bank``), completion and scoring admission
+   * - ``ud_cmp``
+     - Eight banks of 32 rows by 32 lanes, partition check, operand
+       select, compare, clear-mask decode and four-tree merge
+   * - ``ud_leafvec``
+     - Leaf vectors per tree and context, exit-leaf finders
+   * - ``ud_score``
+     - Leaf fetch from two sub-banks per bank, per-bank partial sums,
+       cross-bank adder tree, base scores and saturation
+   * - ``ud_decide``
+     - Compare-and-swap network for the top two classes, margin, fire
+       rule, record build
+   * - ``ud_egress``
+     - Per-tenant output queues, arbiter, output register
+   * - ``ud_regs``
+     - APB registers, AXI load port, descriptors, commit, counters, faults
+
+Every structure that crosses a unit boundary is declared in ``ud_pkg``
+and passed as a type parameter of the receiving module. The one
+configuration struct, ``ud_pkg::UdCfg``, sets every count. Defining
+``UD_REDUCED`` selects the reduced size used for layout.
+
+Unit contracts
+--------------
+
+Cycles below are counted from the cycle in which a feed beat is taken,
+which is cycle 0.
+
+Ingress to scheduler
+~~~~~~~~~~~~~~~~~~~~
+
+``ud_ingress`` registers the feed and extracts fields in the next cycle.
+The update for a beat taken in cycle 0 appears on ``ing_o`` in cycle 2.
+``ing_o`` has two message lanes. Lane 0 carries the message that owns
+byte 0 of the beat. Lane 1 carries a message whose start falls later in
+the same beat. A lane is valid in every cycle whose beat holds bytes of
+its message, and also in the cycle of a start or end event that has no
+bytes of its own. Lane 0 is older than lane 1 whenever both are valid.
+
+A lane carries the message's full running feature vector with this beat's
+bytes merged in, so a receiver can overwrite its copy. ``start`` marks the
+first update of a message and carries its type. The type byte may sit in
+the beat after the length byte, so the first update can come one beat
+after the message's first byte, and its vector already holds that byte.
+``done`` marks the last update, with ``absent`` set for every valid field
+that did not land. A message may start and end in one update. The frame
+close event is carried in the cycle of the ``tlast`` beat's update.
+
+Scheduler to comparator banks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``grant_o[b]`` is a register. A grant valid in cycle *g* is checked
+against the tenant's row range and addresses the node RAM in cycle *g*.
+The RAM data, the row header and the operand vectors are used in cycle
+*g+1*, where the tenant's vector on port ``grant.port`` is selected, each
+lane picks its field, and the compare result is registered. In cycle
+*g+2* the clear masks are decoded and OR-reduced per tree, and
+``merge_o[b]`` presents them combinationally. The leaf vectors and the
+scheduler's row-done counters take the merge at the end of cycle *g+2*.
+
+Each tenant offers two operand vectors, ports 0 and 1. When a tenant's
+issuing context changes, the new context takes the other port. The
+scheduler holds the switch while a grant on that port is less than two
+cycles old, so a row always reads the vector of its own context.
+
+A context that ends without finishing (dropped as truncated, void or
+faulted) stays allocated until its last granted row has merged, so a
+later message can never receive a stale merge.
+
+The node RAM of a bank is free in every cycle in which its grant is not
+valid. A host row write uses the first such cycle. After 256 cycles of
+waiting, ``host_claim_o[b]`` is raised in cycle *c*, the scheduler presents
+no grant on bank *b* in cycle *c+1*, and the write takes that cycle.
+
+Scheduler, leaf vectors and scoring
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``alloc_o[t]`` sets the leaf vectors of the listed trees of context
+``ctx`` to all ones at the end of the cycle. It is raised when a message
+is bound to a context.
+
+A context has finished when every bank's row pointer has reached the
+model's row count and every granted row has merged. ``score_req_o`` is
+presented combinationally from the scheduler's registers in the cycle
+after the last merge. The oldest finished context of a tenant is offered
+first, and only while the tenant has output-queue credit. The score unit
+takes it at the end of a cycle with ``score_ready_o`` high.
+
+``ud_score`` presents ``exit_req_o[b][h]`` from its registers, and
+``ud_leafvec`` answers on ``exit_rsp_i[b][h]`` in the next cycle with the
+lowest set bit of that vector. Slot 63 of a leaf vector is never cleared,
+because no node has it in its left subtree, so a vector is never zero.
+The leaf address is formed and the leaf RAM read in the cycle of the
+answer. Per-bank partial sums register each returned leaf. When a slot's
+last leaf has been summed, its eight partial sums go through a two-stage
+cross-bank adder with the base scores and saturation to ``sums_o``.
+Records of one tenant leave ``ud_score`` in admission order.
+
+Decide and egress
+~~~~~~~~~~~~~~~~~
+
+``ud_decide`` takes ``sums_o`` and presents ``dec_o`` two cycles later
+from a register. It never stalls, because the scheduler admits a context
+only with a reserved output-queue entry. ``ud_egress`` loads a record into
+the output register straight away when the tenant's queue is empty and
+the register is free or being emptied, and otherwise queues it.
+``release_o`` frees the context in the cycle the record is written.
+``out_credit_o[t]`` returns one credit when a record of tenant *t* leaves
+the output register.
+
+Latency budget
+--------------
+
+The budget covers a 32-tree model whose eight rows in one bank all wait
+on the last referenced beat, with four trees per bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+     - Cycle of the result
+   * - Feed input register
+     - 1
+     - 1
+   * - Field extraction to ``ing_o``
+     - 1
+     - 2
+   * - Readiness and first grant
+     - 1
+     - 3
+   * - Seven more grants in the busiest bank
+     - 7
+     - 10
+   * - Node RAM read
+     - 1
+     - 11
+   * - Operand select and compare
+     - 1
+     - 12
+   * - Clear masks, merge and row done
+     - 0
+     - 12
+   * - Completion and scoring admission
+     - 1
+     - 13
+   * - Exit-leaf request and leading-one finder
+     - 2
+     - 15
+   * - Leaf reads, two trees per sub-bank
+     - 2
+     - 17
+   * - Per-bank partial sums
+     - 1
+     - 18
+   * - Cross-bank sum, base scores, saturation
+     - 2
+     - 20
+   * - Top-two network, margin, fire rule
+     - 2
+     - 22
+   * - Output register through an empty queue
+     - 1
+     - 23
+
+The record is presented in cycle 23, one cycle inside the 24-cycle target.

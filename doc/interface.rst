@@ -1,0 +1,700 @@
+Uppsala-DTE interface specification
+===================================
+
+Uppsala-DTE evaluates decision-tree ensembles on a market-data payload
+stream. You feed it UDP payload bytes, it parses the messages packed in
+them, evaluates the model of every tenant that subscribes to each
+message's type, and sends one decision record per subscribed message to
+the order gateway. Tenants load their models through a write-only AXI4
+port and control the block through APB4.
+
+This document specifies everything that is visible at the ports. It is
+the authority for the RTL, the reference model and the tests.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, at 390.625 MHz, and one active-low
+asynchronous reset, ``rst_n``, whose release is synchronized upstream.
+All ports are synchronous to ``clk``. The host ports arrive already
+synchronized.
+
+While ``rst_n`` is low, every output is held at its reset value:
+``dec_tvalid``, ``apb_pready``, ``apb_pslverr``, ``load_awready``,
+``load_wready``, ``load_bvalid`` and ``irq`` are low. No port accepts a
+transfer while the block is in reset. Feed beats presented during reset
+are ignored.
+
+Reset clears every control register, counter, queue, context, field-table
+entry, descriptor, partition and wheel entry to zero. Node rows, row
+headers, tree-table entries and leaf words are not cleared, so you must
+reload every table before you enable a tenant after a reset. The staging
+buffer (see `Table load port`_) is cleared to invalid lanes.
+
+After reset the message parser is out of frame. It ignores every feed beat
+up to and including the next beat with ``feed_tlast`` set, and parses from
+the beat after it. A frame in progress when reset is released is
+therefore discarded without being counted. The first cycle after reset
+accepts an APB or AXI transfer as usual.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``feed_tvalid``
+     - in
+     - 1
+     - Feed beat valid. There is no ``tready``, so every valid beat is
+       taken.
+   * - ``feed_tdata``
+     - in
+     - 64
+     - Payload bytes. Byte *i* of the beat is ``feed_tdata[8i+7:8i]`` and
+       comes before byte *i+1* in the payload.
+   * - ``feed_tkeep``
+     - in
+     - 8
+     - Byte enables
+   * - ``feed_tlast``
+     - in
+     - 1
+     - Last beat of a UDP payload (a frame)
+   * - ``feed_tuser``
+     - in
+     - 1
+     - Sampled on the ``tlast`` beat only. High marks the frame bad.
+   * - ``dec_tvalid``
+     - out
+     - 1
+     - Record valid
+   * - ``dec_tready``
+     - in
+     - 1
+     - Gateway ready. The gateway may hold it low for any time.
+   * - ``dec_tdata``
+     - out
+     - 64
+     - Record, see `Decision records`_
+   * - ``dec_tlast``
+     - out
+     - 1
+     - Always high. Every record is one beat.
+   * - ``dec_tuser``
+     - out
+     - 6
+     - Class and flags
+   * - ``dec_tdest``
+     - out
+     - 3
+     - Tenant
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``apb_paddr``
+     - in
+     - 16
+     - Byte address. Bits 1:0 are ignored.
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - Write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - Write strobes. A write with any strobe low is refused with
+       ``pslverr``.
+   * - ``apb_pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``apb_pready``
+     - out
+     - 1
+     - High in every access phase out of reset. The block adds no wait
+       states.
+   * - ``apb_prdata``
+     - out
+     - 32
+     - Read data
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - Error response, see `Registers`_
+   * - ``load_aw*``
+     - in/out
+     - 
+     - AXI4 write address: ``awvalid``, ``awready``, ``awaddr`` (20),
+       ``awlen`` (8), ``awsize`` (3), ``awburst`` (2), ``awid`` (4)
+   * - ``load_w*``
+     - in/out
+     - 
+     - AXI4 write data: ``wvalid``, ``wready``, ``wdata`` (64),
+       ``wstrb`` (8), ``wlast``
+   * - ``load_b*``
+     - in/out
+     - 
+     - AXI4 write response: ``bvalid``, ``bready``, ``bresp`` (2),
+       ``bid`` (4)
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, see ``IRQ_STATUS``
+
+The load port has no read channels.
+
+Feed and messages
+-----------------
+
+A frame is the sequence of beats up to and including one with
+``feed_tlast``. On every beat but the last, ``feed_tkeep`` must be all
+ones. On the last beat it must be contiguous from byte 0 and not zero. Any
+other pattern makes the frame malformed (see `Errors in the feed`_). Beats
+with ``feed_tvalid`` low are ignored, and gaps of any length may appear
+anywhere, within a frame or between frames.
+
+The payload of a frame holds messages back to back, starting at payload
+byte 0, at any byte offset within a beat. A message has this header:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - Total message length in bytes, 8 to 255, header included
+   * - 1
+     - 3:0
+     - Message type, 0 to 15
+   * - 1
+     - 7:4
+     - Reserved, must be zero
+
+The next message starts at the byte after the last byte of the previous
+one. Every message that starts (its header is complete and well formed)
+takes the next value of a 32-bit per-port sequence number, which starts at
+zero after reset and wraps. Every frame takes the next value of a 16-bit
+frame tag. Within a frame, messages are numbered from zero in order.
+
+Fields and comparison keys
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The field table has 16 types by 32 fields. Entry *(y, f)* describes field
+*f* (its feature index) of messages of type *y*:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Meaning
+   * - 7:0
+     - ``offset``
+     - Byte offset of the field's first byte within the message, 0 to 255
+   * - 9:8
+     - ``width_m1``
+     - Width in bytes minus one
+   * - 10
+     - ``signed``
+     - Two's complement when set
+   * - 11
+     - ``big_endian``
+     - The first byte is the most significant when set
+   * - 12
+     - ``valid``
+     - The field exists for this type
+
+Each field becomes a 32-bit comparison key. An unsigned field is
+zero-extended. A signed field is sign-extended and then bit 31 of the
+result is inverted, so that every comparison is a single unsigned compare.
+Thresholds use the same encoding.
+
+A field has landed when every one of its bytes has arrived within the
+message. A valid field whose bytes extend past the message length, or past
+the point where the message was cut short, never lands. Such a field is
+absent for that message.
+
+When a message starts, the parser takes a copy of its type's 32 field
+entries and uses that copy until the message ends. A field-table write
+never changes a message already being parsed.
+
+Errors in the feed
+~~~~~~~~~~~~~~~~~~
+
+* A message cut by ``feed_tlast`` before its length ends at the last byte
+  of the frame. It counts as truncated. Its fields that have not landed are
+  absent.
+* A length below 8 or a nonzero reserved field is malformed. No message
+  starts. The rest of the frame is skipped.
+* A header cut by ``feed_tlast`` after its length byte is malformed and
+  starts no message.
+* A ``feed_tkeep`` pattern other than those allowed makes the frame
+  malformed from that beat on. A message in progress ends at the last byte
+  before that beat and counts as truncated, and the rest of the frame is
+  skipped.
+* ``feed_tuser`` high on the ``tlast`` beat closes the frame bad.
+
+A malformed frame is counted once in ``MALFORMED``. A frame ends at its
+``tlast`` beat whatever its content.
+
+Models
+------
+
+A model is a set of up to 128 binary decision trees of depth 0 to 6
+stored across eight banks. Tree id *t* lives in bank *t* mod 8 as tree slot
+*t* div 8 of that bank.
+
+Nodes
+~~~~~
+
+A bank holds 32 rows of 32 lanes. A lane holds one node:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``threshold``
+     - 32-bit comparison key
+   * - ``feature``
+     - Field index, 0 to 31, of the message type
+   * - ``pos``
+     - Position of the node in its tree as a heap index, 1 to 63. The root
+       is 1, and the children of node *n* are 2\ *n* (left) and 2\ *n*\ +1
+       (right).
+   * - ``tree_sel``
+     - Which of the row header's four tree entries the node belongs to
+   * - ``valid``
+     - The lane holds a node
+
+A row header names up to four trees of the bank, each as a valid bit and a
+tree slot 0 to 15. A lane whose selected header entry is not valid has no
+effect. Each tree named in a header must belong to the tenant that owns
+the row.
+
+A node is true when its field's key is less than or equal to its threshold
+(unsigned, in key encoding), and false otherwise. A true node sends the
+evaluation left, a false one right. A node of a tree that the path does
+not reach has no effect on the result, so all nodes of a tree may be
+evaluated in any order.
+
+Leaves
+~~~~~~
+
+The leaves of a tree are numbered in depth-6 order. The 64 leaf slots 0 to
+63 are the positions 64 to 127 of a complete depth-6 tree. For each false
+node at position *n* of depth *d* (the root has depth 0), the leaf slots
+of its left subtree are removed. The exit slot is the lowest slot that no
+false node removes. This is the leaf that the usual root-to-leaf walk
+reaches.
+
+A tree-table entry gives the tree's ``depth`` *D* (0 to 6), its output
+class ``cls`` and its ``leaf_base``. The tree's leaf value is the 16-bit
+signed word at address ``leaf_base + (exit_slot >> (6 - D))`` of leaf
+sub-bank *s* mod 2 of its bank, where *s* is its tree slot. A tree of
+depth *D* therefore has 2\ :sup:`D` leaf words. A leaf that an unbalanced
+tree reaches above depth *D* must be written to every word beneath it.
+Nodes of a tree of depth *D* must have positions below 2\ :sup:`D`.
+
+Descriptors
+~~~~~~~~~~~
+
+Each tenant has two model descriptors, slot 0 and slot 1. One of them is
+active once the tenant has committed a model. A descriptor holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``type_mask``
+     - Message types the model subscribes to, one bit per type
+   * - ``nout``
+     - Number of output classes, 1 to 8
+   * - ``feature_mask``
+     - Fields the model references, one bit per field index
+   * - ``rows[b]``
+     - First row and row count (0 to 32) of the model in bank *b*
+   * - ``trees[b]``
+     - Tree slots of the model in bank *b*, one bit per slot
+   * - ``base[c]``
+     - Base score of class *c*, 24-bit signed
+   * - ``fire_classes``
+     - Classes that may fire, one bit per class
+   * - ``fire_min_score``
+     - Minimum winning score to fire, 24-bit signed
+   * - ``fire_min_margin``
+     - Minimum margin to fire, 16-bit unsigned
+
+A model's rows in bank *b* are rows ``first`` to ``first + count - 1``.
+Every valid lane of those rows must belong to a tree in ``trees[b]``, and
+every valid tree in their headers must be in ``trees[b]``. Every node's
+feature must be in ``feature_mask``.
+
+Evaluation and decisions
+------------------------
+
+A message of type *y* is subscribed by tenant *t* when, at the message's
+start, the tenant is enabled, not faulted, has an active model, and that
+model's ``type_mask`` has bit *y* set. A commit that was accepted before
+the start counts as done for this test (see `Commit`_). The message is then
+evaluated with that model, whatever commits follow.
+
+For each subscribed message the block computes, for every class *c* below
+``nout``:
+
+``sum[c] = base[c] + the sum of the leaf values of the model's trees of
+class c``
+
+The sum is exact and is saturated once, at the end, to the 24-bit signed
+range [-2\ :sup:`23`, 2\ :sup:`23`-1]. A tree whose class is not below
+``nout`` contributes nothing.
+
+The winning class is the class with the highest sum, the lower class index
+winning a tie. The runner-up is the highest of the remaining classes, again
+the lower index winning a tie. The margin is the winner's sum minus the
+runner-up's, saturated to 65,535. A model with one output has margin
+65,535. The fire flag is set when ``fire_classes`` has the winning class
+set, the winning sum is at least ``fire_min_score`` (signed) and the margin
+is at least ``fire_min_margin``.
+
+Every subscribed message yields exactly one decision record or one counted
+drop. A tenant's records leave in the order of its messages' sequence
+numbers. Records of different tenants may interleave in any order.
+
+Decision records
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Bits
+     - Field
+   * - ``dec_tdata``
+     - 63:40
+     - Sequence number, low 24 bits
+   * - ``dec_tdata``
+     - 39:16
+     - Winning sum, 24-bit signed
+   * - ``dec_tdata``
+     - 15:0
+     - Margin, 16-bit unsigned
+   * - ``dec_tuser``
+     - 2:0
+     - Winning class
+   * - ``dec_tuser``
+     - 3
+     - Cancel
+   * - ``dec_tuser``
+     - 4
+     - Fire
+   * - ``dec_tuser``
+     - 5
+     - Saturated: a sum of a class below ``nout`` was saturated
+   * - ``dec_tdest``
+     - 2:0
+     - Tenant
+
+A cancel record carries the sequence number of the decision it cancels,
+with the sum, margin, class, fire and saturated fields zero.
+
+Latency
+~~~~~~~
+
+Latency is counted in clock cycles from the cycle in which the feed beat
+carrying a message's last referenced byte is taken to the cycle in which
+``dec_tvalid`` first presents its record, with ``dec_tready`` high. The
+last referenced byte is the last byte of the model's referenced fields to
+arrive. For a tenant whose model has up to 32 trees and fits its reserved
+share, the latency is at most 24 cycles while the other seven tenants
+saturate the block.
+
+Registers
+---------
+
+The APB registers are 32 bits wide. Reads of write-only bits return zero.
+An access to an address not listed here completes with ``pslverr`` high,
+and a write there has no effect. Writes to read-only registers complete
+with ``pslverr`` high and no effect. Reset values are zero unless given.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x5544_5445
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x0001_0000
+   * - 0x0010
+     - ``IRQ_STATUS``
+     - RO
+     - Bit *t* set while tenant *t* has a latched fault or a rejected
+       commit
+   * - 0x0014
+     - ``IRQ_MASK``
+     - RW
+     - Bit *t* enables tenant *t* onto ``irq``
+   * - 0x0020
+     - ``FRAMES``
+     - RO
+     - Frames ended
+   * - 0x0024
+     - ``BAD_FRAMES``
+     - RO
+     - Frames ended with ``tuser`` high
+   * - 0x0028
+     - ``MALFORMED``
+     - RO
+     - Malformed frames
+   * - 0x002C
+     - ``MESSAGES``
+     - RO
+     - Messages started
+   * - 0x0030
+     - ``TRUNCATED``
+     - RO
+     - Messages ended before their length
+   * - 0x0400 + 4·(32·\ *b* + *i*)
+     - ``WHEEL[b][i]``
+     - RW
+     - Reservation wheel slot *i* of bank *b*: bits 2:0 tenant, bit 3
+       valid
+   * - 0x1000 + 4·(32·\ *y* + *f*)
+     - ``FIELD[y][f]``
+     - RW
+     - Field-table entry, bits 12:0 as in `Fields and comparison keys`_
+
+Counters are 32 bits and wrap. ``irq`` is high while ``IRQ_STATUS &
+IRQ_MASK`` is not zero.
+
+Tenant registers
+~~~~~~~~~~~~~~~~
+
+Tenant *t* has a block at 0x2000 + 0x400·\ *t*. Offsets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``CTRL``
+     - RW
+     - Bit 0 enable
+   * - 0x004
+     - ``STATUS``
+     - RO
+     - Bit 0 model valid, bit 1 active slot, bit 2 commit pending, bit 3
+       slot 0 drained, bit 4 slot 1 drained, bits 10:8 result of the last
+       commit (0 accepted)
+   * - 0x008
+     - ``COMMIT``
+     - WO
+     - Writing 1 to bit 0 requests a commit of the shadow slot
+   * - 0x010
+     - ``ROW_RANGE``
+     - RW
+     - Bits 4:0 lowest row, bits 12:8 highest row
+   * - 0x014
+     - ``SLOT_RANGE``
+     - RW
+     - Bits 3:0 lowest tree slot, bits 11:8 highest tree slot
+   * - 0x018
+     - ``LEAF_RANGE``
+     - RW
+     - Bits 8:0 lowest leaf word, bits 24:16 highest leaf word
+   * - 0x020
+     - ``WEIGHT``
+     - RW
+     - Bits 7:0 comparator weight in rows per round
+   * - 0x024
+     - ``OUT_WEIGHT``
+     - RW
+     - Bits 7:0 egress weight in records per round
+   * - 0x028
+     - ``BUCKET_RATE``
+     - RW
+     - Bits 15:0 egress token rate in 1/256 record per cycle, 0 for no
+       limit
+   * - 0x02C
+     - ``BUCKET_DEPTH``
+     - RW
+     - Bits 15:0 bucket size in records
+   * - 0x040
+     - ``FAULT``
+     - RO, W1C
+     - Bits 2:0 cause, bit 31 latched. Writing 1 to bit 31 clears it.
+   * - 0x044
+     - ``FAULT_ADDR``
+     - RO
+     - Address of the faulting access
+   * - 0x080
+     - ``SUBSCRIBED``
+     - RO
+     - Subscribed messages
+   * - 0x084
+     - ``DECISIONS``
+     - RO
+     - Decision records sent
+   * - 0x088
+     - ``CANCELS``
+     - RO
+     - Cancel records sent
+   * - 0x08C
+     - ``DROP_OVERFLOW``
+     - RO
+     - Messages dropped because the tenant's queue was full
+   * - 0x090
+     - ``DROP_TRUNCATED``
+     - RO
+     - Messages dropped because a referenced field was absent
+   * - 0x094
+     - ``DROP_FAULT``
+     - RO
+     - Messages dropped because the tenant was faulted
+   * - 0x098
+     - ``DROP_VOID``
+     - RO
+     - Messages dropped because their frame closed bad
+   * - 0x09C
+     - ``ROWS``
+     - RO
+     - Rows granted to the tenant
+   * - 0x0A0
+     - ``COMPARES``
+     - RO
+     - Valid lanes compared for the tenant
+   * - 0x100 + 0x80·\ *s*
+     - ``DESC[s]``
+     - RW
+     - Descriptor slot *s*, below
+
+Descriptor slot offsets, relative to ``DESC[s]``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - ``TYPE_MASK``
+     - Bits 15:0
+   * - 0x04
+     - ``NOUT``
+     - Bits 3:0, 1 to 8
+   * - 0x08
+     - ``FEATURE_MASK``
+     - Bits 31:0
+   * - 0x0C
+     - ``FIRE_CLASSES``
+     - Bits 7:0
+   * - 0x10
+     - ``FIRE_MIN_SCORE``
+     - Bits 23:0
+   * - 0x14
+     - ``FIRE_MIN_MARGIN``
+     - Bits 15:0
+   * - 0x20 + 4·\ *b*
+     - ``ROWS[b]``
+     - Bits 4:0 first row, bits 13:8 row count
+   * - 0x40 + 4·\ *b*
+     - ``TREES[b]``
+     - Bits 15:0 tree-slot mask
+   * - 0x60 + 4·\ *c*
+     - ``BASE[c]``
+     - Bits 23:0
+
+Commit
+~~~~~~
+
+After reset a tenant has no model, its shadow slot is slot 0 and
+``STATUS`` reads model valid 0, active slot 1. You write the model's
+tables through the load port, write the shadow descriptor, and write 1 to
+``COMMIT``. An accepted commit is pending until the next message start,
+where the shadow slot becomes active and the old active slot becomes the
+shadow. A message that started before that start finishes on the old
+model. With no message starts, a commit stays pending. Writing ``COMMIT``
+while a commit is pending has no further effect.
+
+Table load port
+---------------
+
+The load port is an AXI4 slave with write channels only. It takes bursts
+of type FIXED or INCR with ``awsize`` 3 (eight bytes). Each beat writes
+one table entry at its address. A beat with ``wstrb`` other than 0xFF, an
+``awsize`` other than 3, a WRAP burst, or an address outside the map
+below is refused: it writes nothing, and the burst's response is SLVERR.
+Otherwise the response is OKAY. The port has one outstanding burst and
+answers bursts in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Entry
+     - Data
+   * - 0x00000 + 8·\ *l*
+     - Staging lane *l*, 0 to 31
+     - Node word
+   * - 0x08000 + 8·(32·\ *b* + *r*)
+     - Row commit, bank *b*, row *r*
+     - Row header
+   * - 0x10000 + 8·(16·\ *b* + *s*)
+     - Tree table, bank *b*, slot *s*
+     - Tree entry
+   * - 0x20000 + 8·(512·(2·\ *b* + *h*) + *w*)
+     - Leaf word *w* of sub-bank *h* of bank *b*
+     - Bits 15:0 leaf value
+
+Node word: bits 31:0 ``threshold``, 36:32 ``feature``, 45:40 ``pos``,
+49:48 ``tree_sel``, 63 ``valid``. Other bits are ignored.
+
+Row header: tree entry *k* (0 to 3) in bits 5\ *k*\ +4 to 5\ *k*, as bit
+5\ *k*\ +4 valid and bits 5\ *k*\ +3 to 5\ *k* tree slot.
+
+Tree entry: bits 8:0 ``leaf_base``, 18:16 ``cls``, 26:24 ``depth``.
+
+A row is written in two steps. You write the nodes of up to 32 lanes into
+the staging buffer, then write the row header to the row-commit address.
+The commit writes the header and all 32 staged lanes into the row in one
+cycle, and then clears every staging lane to invalid. Lanes you did not
+stage since the last commit are therefore written invalid.
+
+Host writes into node rows and leaf words share their memories with the
+datapath. A write waits for a cycle in which its memory is idle, so it may
+take some cycles to complete when the block is busy. It is never reordered
+with other writes of the port.
+
+You must not write rows, tree entries or leaf words that a model in use
+references. The outcome of evaluation during such a write is not defined.
