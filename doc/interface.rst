@@ -427,6 +427,45 @@ arrive. For a tenant whose model has up to 32 trees and fits its reserved
 share, the latency is at most 24 cycles while the other seven tenants
 saturate the block.
 
+Sharing the comparator array
+----------------------------
+
+Every bank grants one row per cycle. A row occupies all 32 comparators of
+its bank for that cycle however many of its lanes are valid, so
+comparator share is counted in rows.
+
+Each bank has a wheel of 32 slots that advances one slot per cycle, and
+``WHEEL[b][i]`` names the tenant that owns slot *i* of bank *b*. The
+wheels of all banks advance together from slot 0 after reset. In each
+cycle a bank grants, in this order:
+
+#. The owner of the current slot, when it is not backlogged and has a
+   ready row in this bank.
+#. Otherwise a backlogged tenant with a ready row, chosen by deficit round
+   robin among backlogged tenants. Each round gives a tenant ``WEIGHT``
+   rows (a weight of 0 counts as 1), and every grant costs one row.
+
+A tenant that is not backlogged is granted only in its own slots, even
+when the bank is otherwise idle. Its timing therefore never depends on
+what other tenants do. A tenant that owns no slot of a bank counts as
+backlogged on that bank.
+
+A tenant is backlogged while its feature-vector queue holds an entry, or
+while two or more of its contexts hold messages that have fully arrived
+and still have rows to issue. Each tenant has four contexts and a
+16-entry queue. A message that finds every context busy, or older
+messages waiting, is queued. When the queue is full its oldest entry is
+dropped and counted in ``DROP_OVERFLOW``, so an overloaded tenant loses
+only its own work.
+
+A model fits its reserved share when, in every bank and in every window
+of eight consecutive wheel slots, the tenant owns at least as many slots
+as the model has rows in that bank. The latency target is stated for such
+a model. A model stored in 64 full rows, eight per bank, meets the
+throughput target of 2,048 nodes per 64-byte message. A model set that
+leaves rows partly empty needs more rows and can overload the array at
+line rate.
+
 Registers
 ---------
 

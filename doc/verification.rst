@@ -1,0 +1,157 @@
+Verification plan
+=================
+
+The block is verified against one transaction-level reference model,
+written in SystemVerilog from the interface specification without reading
+the RTL. Tests drive the top level through behavioural models of the
+outside devices and compare every decision record bit for bit with the
+model. The reference model is in turn checked against onnxruntime's
+``TreeEnsembleRegressor`` on the same random ensembles.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - Role
+   * - Feed source
+     - Packs random messages into payloads of up to 1,472 bytes with
+       25GbE frame spacing, random gaps and optional bad-frame flags, and
+       records the cycle in which each beat is taken
+   * - Gateway sink
+     - Takes records with random backpressure, or always ready for latency
+       runs
+   * - Host
+     - APB4 register accesses and AXI4 load bursts, loading and
+       committing models during traffic
+   * - Reference model
+     - Parses payloads, evaluates every subscribed message on the model
+       in force at its start, and returns the expected records in
+       per-tenant order
+   * - Scoreboard
+     - Matches every record against the next expected record of its
+       tenant, fails on any unexpected or missing record, and measures
+       latency from the beat of the last referenced byte
+   * - Cycle watchdog
+     - Fails a test that stops making progress
+
+Random data comes from a seeded xorshift generator, so every run of a
+test with the same seed is identical. The design starts from random
+register state (``--x-initial unique`` and ``+verilator+rand+reset+2``),
+and assertions are on in every run.
+
+Tests
+-----
+
+You run every test with ``make test``. A test prints its progress and a
+final line with its pass and fail counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Level
+     - What it checks
+   * - ``test-ingress``
+     - Unit
+     - Field extraction of every width, signedness and byte order,
+       straddling fields and known-byte counts, truncation, malformed
+       frames, resynchronization after reset
+   * - ``test-sched``
+     - Unit
+     - Binding, queueing, issuing-context switches and operand ports,
+       readiness, completion, per-tenant order, drops
+   * - ``test-regs``
+     - Unit
+     - Register map, access errors, load-port decoding and responses
+   * - ``test-ref``
+     - Model
+     - Hand-worked cases of the reference model alone
+   * - ``smoke``
+     - Top
+     - One tenant, one tree of depth 1
+   * - ``fields``
+     - Top
+     - Every field width, signedness and byte order, a field split across
+       beats, fields at offsets 0 and 1
+   * - ``ties``
+     - Top
+     - Equal top scores (the lower class wins), one output, saturation
+   * - ``depth``
+     - Top
+     - Trees of depth 0, 1 and 6
+   * - ``dr1_back_to_back``
+     - Top
+     - Back-to-back messages for one tenant with unequal rows per bank
+   * - ``random_line_rate``
+     - Top
+     - One tenant, a random 32-tree model, 2,000 random messages at line
+       rate under gateway backpressure
+   * - ``latency``
+     - Top
+     - A 32-tree model whose rows in one bank all wait on the last beat,
+       measured against the 24-cycle target
+   * - ``reset``
+     - Top
+     - Reset in mid-traffic, then an APB, AXI and feed access in the first
+       cycle after reset
+   * - ``truncated``
+     - Top
+     - A message cut by ``tlast`` whose model references an absent field
+   * - ``onnx-check``
+     - Model
+     - The reference model's class sums against onnxruntime
+
+Cover points
+------------
+
+Each cover point names a case that the tests must reach. They are
+collected from the coverage run once it is in place.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Case
+   * - ``cp_field_width``
+     - Fields of 1, 2, 3 and 4 bytes, crossed with signedness and byte
+       order
+   * - ``cp_field_straddle``
+     - A big-endian field split across two beats
+   * - ``cp_prefix_tie``
+     - A straddling field whose known prefix equals the threshold's
+   * - ``cp_two_messages_beat``
+     - A beat holding the tail of one message and the head of the next
+   * - ``cp_header_split``
+     - A header whose length byte is byte 7 of a beat
+   * - ``cp_truncated``
+     - A message cut by ``tlast`` in mid-field and in mid-header
+   * - ``cp_malformed``
+     - A malformed header and a malformed ``tkeep`` pattern
+   * - ``cp_port_switch``
+     - An issuing-context switch held while a grant on the port is in
+       flight
+   * - ``cp_queue_full``
+     - A tenant's queue full with its oldest entry dropped
+   * - ``cp_tie``
+     - Equal top scores
+   * - ``cp_saturation``
+     - A class sum saturated at either end
+   * - ``cp_backpressure``
+     - A full output queue holding its own tenant's scoring admission
+   * - ``cp_commit_race``
+     - A commit taking effect while messages of the old model are in
+       flight
+   * - ``cp_bad_frame``
+     - A frame closing bad with records of it at every pipeline stage
+
+Still to be written
+-------------------
+
+These cases of the requirements and the design review have no test yet:
+the eight-tenant isolation, fairness, throughput and overload runs; prefix
+resolution a beat early; late bad frames and cancels; commit races and
+rejections; partition faults; and counters checked against the reference
+model.
