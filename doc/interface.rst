@@ -228,8 +228,11 @@ Thresholds use the same encoding.
 
 A field has landed when every one of its bytes has arrived within the
 message. A valid field whose bytes extend past the message length, or past
-the point where the message was cut short, never lands. Such a field is
-absent for that message.
+the point where the message was cut short, never lands, and neither does a
+field that is not valid for the message's type. A field that has not
+landed when its message ends is absent for that message. A tenant whose
+model references an absent field gets no record for that message, and
+the message is counted in ``DROP_TRUNCATED``.
 
 When a message starts, the parser takes a copy of its type's 32 field
 entries and uses that copy until the message ends. A field-table write
@@ -367,7 +370,8 @@ The sum is exact and is saturated once, at the end, to the 24-bit signed
 range [-2\ :sup:`23`, 2\ :sup:`23`-1]. A tree whose class is not below
 ``nout`` contributes nothing.
 
-The winning class is the class with the highest sum, the lower class index
+The winner, runner-up and margin are taken from the saturated sums. The
+winning class is the class with the highest sum, the lower class index
 winning a tie. The runner-up is the highest of the remaining classes, again
 the lower index winning a tie. The margin is the winner's sum minus the
 runner-up's, saturated to 65,535. A model with one output has margin

@@ -1,0 +1,2 @@
++incdir+dv/ref
+dv/ref/ud_ref_pkg.sv
