@@ -80,8 +80,8 @@ bytes merged in, so a receiver can overwrite its copy. ``start`` marks the
 first update of a message and carries its type. The type byte may sit in
 the beat after the length byte, so the first update can come one beat
 after the message's first byte, and its vector already holds that byte.
-``done`` marks the last update, with ``absent`` set for every valid field
-that did not land. A message may start and end in one update. The frame
+``done`` marks the last update, with ``absent`` set for every field that
+did not land, whether or not it is valid for the type. A message may start and end in one update. The frame
 close event is carried in the cycle of the ``tlast`` beat's update.
 
 Scheduler to comparator banks

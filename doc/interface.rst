@@ -678,6 +678,23 @@ Descriptor slot offsets, relative to ``DESC[s]``:
      - ``BASE[c]``
      - Bits 23:0
 
+Write protection
+~~~~~~~~~~~~~~~~
+
+Some writes are refused with ``pslverr`` high and have no effect:
+
+* a write to ``DESC[s]`` while slot *s* is active, is the target of a
+  pending commit, or has messages in flight;
+* a write to ``FIELD[y][f]`` while a message of type *y* is being parsed,
+  or while a descriptor that is active, pending or in flight subscribes to
+  type *y*.
+
+Writing 1 to ``FAULT`` bit 31 clears the cause and ``FAULT_ADDR`` too. A
+fault that arrives in the cycle of the clear is latched. When several
+faults of one tenant arrive in one cycle, the one from the lowest source
+wins. ``irq`` follows ``IRQ_STATUS & IRQ_MASK`` one cycle later. An APB
+access phase whose setup phase fell in reset completes with ``pslverr``.
+
 Commit
 ~~~~~~
 
@@ -690,16 +707,46 @@ shadow. A message that started before that start finishes on the old
 model. With no message starts, a commit stays pending. Writing ``COMMIT``
 while a commit is pending has no further effect.
 
+A commit is checked when ``COMMIT`` is written. A rejected commit leaves
+the active model in force, sets the tenant's ``IRQ_STATUS`` bit until the
+next accepted commit, and writes its reason to ``STATUS`` bits 10:8. When
+several reasons apply, the lowest code is reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Reason
+   * - 0
+     - Accepted
+   * - 1
+     - A row range leaves the tenant's row range, or runs past row 31
+   * - 2
+     - A tree slot lies outside the tenant's slot range
+   * - 4
+     - A feature in ``feature_mask`` is not a valid field of every
+       subscribed type
+   * - 5
+     - The shadow model's rows or tree slots overlap the active model's
+   * - 6
+     - The shadow slot still has messages in flight
+
+Leaf words are checked at run time only, because the commit check does
+not read the tree table.
+
 Table load port
 ---------------
 
 The load port is an AXI4 slave with write channels only. It takes bursts
 of type FIXED or INCR with ``awsize`` 3 (eight bytes). Each beat writes
 one table entry at its address. A beat with ``wstrb`` other than 0xFF, an
-``awsize`` other than 3, a WRAP burst, or an address outside the map
-below is refused: it writes nothing, and the burst's response is SLVERR.
-Otherwise the response is OKAY. The port has one outstanding burst and
-answers bursts in order.
+``awsize`` other than 3, a WRAP or reserved burst type, an address that
+is not a multiple of eight, or an address outside the map below is
+refused: it writes nothing, and the burst's response is SLVERR. Otherwise
+the response is OKAY. The port has one outstanding burst and answers
+bursts in order. The B response of a burst is held until every row and
+leaf write of the burst has reached its memory, so a ``COMMIT`` written
+after the response never overtakes a table write.
 
 .. list-table::
    :header-rows: 1
