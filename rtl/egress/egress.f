@@ -1,0 +1,1 @@
+rtl/egress/ud_egress.sv

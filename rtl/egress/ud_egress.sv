@@ -1,0 +1,435 @@
+// Output queues and decision stream
+
+module ud_egress
+  import ud_pkg::*;
+#(
+    parameter type dec_t = ud_dec_t
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // The urgent bit, model slot and message number are not needed to send a decision, and
+    // only the fault flag and egress settings of a tenant are read.
+    // verilator lint_off UNUSEDSIGNAL
+    input  dec_t                            dec_i,
+    input  ud_tenant_cfg_t                  tenant_cfg_i[NumTenants],
+    // verilator lint_on UNUSEDSIGNAL
+    input  ud_frame_t                       frame_i,
+    input  logic           [NumTenants-1:0] backlogged_i,
+    output ud_release_t                     release_o,
+    output logic           [NumTenants-1:0] out_credit_o,
+    output ud_egress_evt_t                  evt_o       [NumTenants],
+    output logic                            tvalid_o,
+    input  logic                            tready_i,
+    output logic           [      DecW-1:0] tdata_o,
+    output logic                            tlast_o,
+    output logic           [  DecUserW-1:0] tuser_o,
+    output logic           [  DecDestW-1:0] tdest_o
+);
+
+  localparam int unsigned StoreDepth = OutDepth - 1;
+  localparam int unsigned StoreW = $clog2(StoreDepth);
+  localparam int unsigned FracW = 8;
+  localparam int unsigned LevelW = 16 + FracW;
+  localparam int unsigned CreditW = $clog2(OutDepth) + 2;
+  localparam logic [LevelW-1:0] OneRecord = LevelW'(2 ** FracW);
+
+  // Queue entry
+  typedef struct packed {
+    logic                 void_msg;
+    logic                 fault;
+    logic [FrameTagW-1:0] frame_tag;
+    ud_rec_t              rec;
+  } entry_t;
+
+  // Queues, each a head register and a store behind it
+  logic           [NumTenants-1:0]                 head_valid_q;
+  entry_t         [NumTenants-1:0]                 head_q;
+  entry_t         [NumTenants-1:0][StoreDepth-1:0] store_q;
+  logic           [NumTenants-1:0][    StoreW-1:0] rd_ptr_q;
+  logic           [NumTenants-1:0][    StoreW-1:0] wr_ptr_q;
+  logic           [NumTenants-1:0][      StoreW:0] count_q;
+
+  // Candidates: a record for an empty queue stands at its head in the cycle it arrives
+  entry_t                                          arrival;
+  entry_t         [NumTenants-1:0]                 cand;
+  logic           [NumTenants-1:0]                 arriving;
+  logic           [NumTenants-1:0]                 has_cand;
+  logic           [NumTenants-1:0]                 cand_fault;
+  logic           [NumTenants-1:0]                 cand_void;
+  logic           [NumTenants-1:0]                 drop;
+  logic           [NumTenants-1:0]                 eligible;
+  logic           [NumTenants-1:0]                 sent;
+  logic           [NumTenants-1:0]                 take;
+  logic           [NumTenants-1:0]                 stored;
+  logic           [NumTenants-1:0]                 push;
+  logic           [NumTenants-1:0]                 pop;
+
+  // Arbiter
+  logic                                            out_free;
+  logic           [NumTenants-1:0]                 urgent_set;
+  logic           [NumTenants-1:0]                 weighted_set;
+  logic           [NumTenants-1:0]                 grant;
+  logic                                            granted;
+  logic           [   TenantW-1:0]                 grant_tenant;
+  ud_rec_t                                         grant_rec;
+  logic           [   TenantW-1:0]                 urgent_ptr_q;
+  logic           [   TenantW-1:0]                 weighted_ptr_q;
+  logic           [   WeightW-1:0]                 weighted_used_q;
+  logic           [   WeightW-1:0]                 weighted_used;
+  logic           [   WeightW-1:0]                 grant_weight;
+
+  // Token buckets
+  logic           [NumTenants-1:0]                 bucket_ok;
+  logic           [NumTenants-1:0][    LevelW-1:0] level_d;
+  logic           [NumTenants-1:0][    LevelW-1:0] level_q;
+
+  // Output register
+  logic                                            out_valid_q;
+  logic           [      DecW-1:0]                 out_data_q;
+  logic           [  DecUserW-1:0]                 out_user_q;
+  logic           [   TenantW-1:0]                 out_tenant_q;
+
+  // Credits and counters
+  logic           [NumTenants-1:0][   CreditW-1:0] credit_due;
+  logic           [NumTenants-1:0][   CreditW-1:0] credit_owed_q;
+  logic           [NumTenants-1:0]                 credit_q;
+  ud_egress_evt_t [NumTenants-1:0]                 evt_d;
+  ud_egress_evt_t [NumTenants-1:0]                 evt_q;
+
+  // ---------------------------------------------------------------------------
+  // Candidates
+
+  assign arrival.void_msg = dec_i.tag.void_msg || voided(frame_i, dec_i.tag.frame_tag);
+  assign arrival.fault = dec_i.fault;
+  assign arrival.frame_tag = dec_i.tag.frame_tag;
+  assign arrival.rec = dec_i.rec;
+
+  always_comb begin
+    for (int t = 0; t < NumTenants; t++) begin
+      arriving[t] = dec_i.valid && (32'(dec_i.tag.tenant) == t);
+      cand[t] = head_valid_q[t] ? head_q[t] : arrival;
+      has_cand[t] = head_valid_q[t] || arriving[t];
+      cand_fault[t] = cand[t].fault || tenant_cfg_i[t].faulted;
+      cand_void[t] = cand[t].void_msg || voided(frame_i, cand[t].frame_tag);
+      drop[t] = has_cand[t] && (cand_fault[t] || cand_void[t]);
+      bucket_ok[t] = (tenant_cfg_i[t].bucket_rate == '0) || (level_q[t][LevelW-1:FracW] != '0);
+      eligible[t] = has_cand[t] && !drop[t] && bucket_ok[t];
+    end
+  end
+
+  // Free the context in the cycle its record is written
+  always_comb begin
+    release_o         = '0;
+    release_o.valid   = dec_i.valid;
+    release_o.tenant  = dec_i.tag.tenant;
+    release_o.ctx     = dec_i.tag.ctx;
+    release_o.dropped = dec_i.fault || tenant_cfg_i[dec_i.tag.tenant].faulted || arrival.void_msg;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Arbiter: tenants that are not backlogged first, then weighted round robin
+
+  // Choose before looking at tready, which only enables the updates.
+  assign urgent_set   = eligible & ~backlogged_i;
+  assign weighted_set = eligible & backlogged_i;
+
+  always_comb begin
+    if (urgent_set != '0) begin
+      grant = rotate_first(urgent_set, urgent_ptr_q);
+    end else begin
+      grant = rotate_first(weighted_set, weighted_ptr_q);
+    end
+    grant_tenant = '0;
+    grant_rec = '0;
+    for (int t = 0; t < NumTenants; t++) begin
+      if (grant[t]) begin
+        grant_tenant = TenantW'(t);
+        grant_rec = cand[t].rec;
+      end
+    end
+  end
+
+  assign out_free = !out_valid_q || tready_i;
+  assign sent = out_free ? grant : '0;
+  assign granted = out_free && (grant != '0);
+
+  assign grant_weight = (tenant_cfg_i[grant_tenant].out_weight == '0) ? WeightW'(1)
+      : tenant_cfg_i[grant_tenant].out_weight;
+  assign weighted_used = (grant_tenant == weighted_ptr_q) ? weighted_used_q + 1'b1 : WeightW'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_ptr_q    <= '0;
+      weighted_ptr_q  <= '0;
+      weighted_used_q <= '0;
+    end else if (granted) begin
+      if (urgent_set != '0) begin
+        urgent_ptr_q <= grant_tenant + 1'b1;
+      end else if (weighted_used >= grant_weight) begin
+        weighted_ptr_q  <= grant_tenant + 1'b1;
+        weighted_used_q <= '0;
+      end else begin
+        weighted_ptr_q  <= grant_tenant;
+        weighted_used_q <= weighted_used;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Token buckets, one record being 256 units
+
+  always_comb begin
+    for (int t = 0; t < NumTenants; t++) begin
+      logic [LevelW-1:0] cap;
+      logic [  LevelW:0] filled;
+      logic [LevelW-1:0] capped;
+      cap = {
+        (tenant_cfg_i[t].bucket_depth == '0) ? 16'd1 : tenant_cfg_i[t].bucket_depth, FracW'(0)
+      };
+      filled = {1'b0, level_q[t]} + (LevelW + 1)'(tenant_cfg_i[t].bucket_rate);
+      capped = (filled > {1'b0, cap}) ? cap : filled[LevelW-1:0];
+      if (tenant_cfg_i[t].bucket_rate == '0) begin
+        level_d[t] = cap;
+      end else if (sent[t]) begin
+        level_d[t] = capped - OneRecord;
+      end else begin
+        level_d[t] = capped;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_q <= '0;
+    end else begin
+      level_q <= level_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queues
+
+  always_comb begin
+    for (int t = 0; t < NumTenants; t++) begin
+      take[t] = drop[t] || sent[t];
+      stored[t] = (count_q[t] != '0);
+      pop[t] = head_valid_q[t] && take[t] && stored[t];
+      push[t] = arriving[t] && head_valid_q[t] && (stored[t] || !take[t]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= '0;
+      rd_ptr_q     <= '0;
+      wr_ptr_q     <= '0;
+      count_q      <= '0;
+    end else begin
+      for (int t = 0; t < NumTenants; t++) begin
+        if (head_valid_q[t]) begin
+          if (take[t] && !stored[t] && !arriving[t]) begin
+            head_valid_q[t] <= 1'b0;
+          end
+        end else if (arriving[t] && !take[t]) begin
+          head_valid_q[t] <= 1'b1;
+        end
+        if (push[t]) begin
+          wr_ptr_q[t] <= next_ptr(wr_ptr_q[t]);
+        end
+        if (pop[t]) begin
+          rd_ptr_q[t] <= next_ptr(rd_ptr_q[t]);
+        end
+        if (push[t] && !pop[t]) begin
+          count_q[t] <= count_q[t] + 1'b1;
+        end else if (!push[t] && pop[t]) begin
+          count_q[t] <= count_q[t] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Refill the heads and mark entries of a frame that closed bad
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < NumTenants; t++) begin
+      if (pop[t]) begin
+        head_q[t] <= store_q[t][rd_ptr_q[t]];
+        head_q[t].void_msg <= store_q[t][rd_ptr_q[t]].void_msg || voided(
+            frame_i, store_q[t][rd_ptr_q[t]].frame_tag
+        );
+      end else if (arriving[t] && (head_valid_q[t] ? take[t] : !take[t])) begin
+        head_q[t] <= arrival;
+      end else if (voided(frame_i, head_q[t].frame_tag)) begin
+        head_q[t].void_msg <= 1'b1;
+      end
+      for (int i = 0; i < StoreDepth; i++) begin
+        if (push[t] && (32'(wr_ptr_q[t]) == i)) begin
+          store_q[t][i] <= arrival;
+        end else if (voided(frame_i, store_q[t][i].frame_tag)) begin
+          store_q[t][i].void_msg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output register
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      out_data_q   <= '0;
+      out_user_q   <= '0;
+      out_tenant_q <= '0;
+    end else if (granted) begin
+      out_valid_q  <= 1'b1;
+      out_data_q   <= {grant_rec.seq, grant_rec.score, grant_rec.margin};
+      out_user_q   <= {grant_rec.saturated, grant_rec.fire, grant_rec.cancel, grant_rec.cls};
+      out_tenant_q <= grant_tenant;
+    end else if (tready_i) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  assign tvalid_o = out_valid_q;
+  assign tdata_o  = out_data_q;
+  assign tuser_o  = out_user_q;
+  assign tdest_o  = DecDestW'(out_tenant_q);
+  assign tlast_o  = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Credits and counters
+
+  // A record leaving the stream and a dropped head of the same tenant can meet in one
+  // cycle, so owed credits are counted and returned one per cycle.
+  always_comb begin
+    for (int t = 0; t < NumTenants; t++) begin
+      credit_due[t] = credit_owed_q[t] + CreditW'(drop[t])
+          + CreditW'(out_valid_q && tready_i && (32'(out_tenant_q) == t));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_owed_q <= '0;
+      credit_q      <= '0;
+    end else begin
+      for (int t = 0; t < NumTenants; t++) begin
+        credit_q[t] <= (credit_due[t] != '0);
+        credit_owed_q[t] <= (credit_due[t] != '0) ? credit_due[t] - 1'b1 : '0;
+      end
+    end
+  end
+
+  assign out_credit_o = credit_q;
+
+  always_comb begin
+    for (int t = 0; t < NumTenants; t++) begin
+      evt_d[t]            = '0;
+      evt_d[t].decision   = sent[t];
+      evt_d[t].drop_fault = drop[t] && cand_fault[t];
+      evt_d[t].drop_void  = drop[t] && !cand_fault[t];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_q <= '0;
+    end else begin
+      evt_q <= evt_d;
+    end
+  end
+
+  for (genvar t = 0; t < NumTenants; t++) begin : g_evt
+    assign evt_o[t] = evt_q[t];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Next store position
+  function automatic logic [StoreW-1:0] next_ptr(logic [StoreW-1:0] ptr);
+    return (32'(ptr) == StoreDepth - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // First set bit at or after a start position, wrapping around
+  function automatic logic [NumTenants-1:0] rotate_first(logic [NumTenants-1:0] set,
+                                                         logic [TenantW-1:0] start);
+    logic found;
+    rotate_first = '0;
+    found = 1'b0;
+    for (int o = 0; o < NumTenants; o++) begin
+      logic [TenantW-1:0] t;
+      t = start + TenantW'(o);
+      if (!found && set[t]) begin
+        rotate_first[t] = 1'b1;
+        found = 1'b1;
+      end
+    end
+  endfunction
+
+  // Frame closed bad
+  function automatic logic voided(ud_frame_t frame, logic [FrameTagW-1:0] frame_tag);
+    return frame.valid && frame.bad && (frame.frame_tag == frame_tag);
+  endfunction
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Checks
+  // The checks sample the reset only to disable themselves.
+  // verilator lint_off SYNCASYNCNET
+  initial begin
+    if (NumTenants != 2 ** TenantW) $fatal(1, "ud_egress: tenant count must be a power of two");
+  end
+
+  a_stream_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tvalid_o && !tready_i |=> tvalid_o && $stable(
+      tdata_o
+  ) && $stable(
+      tuser_o
+  ) && $stable(
+      tdest_o
+  ) && $stable(
+      tlast_o
+  ))
+  else $error("ud_egress: stream beat changed before tready");
+
+  a_one_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant))
+  else $error("ud_egress: two tenants granted");
+
+  a_grant_eligible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant & ~eligible) == '0)
+  else $error("ud_egress: grant to a tenant without a record");
+
+  a_release_with_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_i.valid |-> release_o.valid)
+  else $error("ud_egress: record without release");
+
+  for (genvar t = 0; t < NumTenants; t++) begin : g_check
+    a_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        push[t] && !pop[t] |-> 32'(count_q[t]) < StoreDepth)
+    else $error("ud_egress: output queue of tenant %0d overflows", t);
+
+    a_store_behind_head :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stored[t] |-> head_valid_q[t])
+    else $error("ud_egress: tenant %0d store holds records without a head", t);
+
+    a_credit_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(credit_owed_q[t]) <= OutDepth)
+    else $error("ud_egress: tenant %0d owes more credits than queue entries", t);
+
+    a_bucket_gate :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sent[t] && (tenant_cfg_i[t].bucket_rate != '0) |-> level_q[t] >= OneRecord)
+    else $error("ud_egress: tenant %0d sent past its bucket", t);
+
+    a_one_event :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+        {evt_o[t].decision, evt_o[t].drop_fault, evt_o[t].drop_void}
+    ))
+    else $error("ud_egress: tenant %0d counted twice in a cycle", t);
+  end
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

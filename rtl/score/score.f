@@ -1,0 +1,3 @@
+rtl/score/ud_score_bank.sv
+rtl/score/ud_score_sum.sv
+rtl/score/ud_score.sv

@@ -1,0 +1,640 @@
+// Leaf fetch and class sums
+
+module ud_score
+  import ud_pkg::*;
+#(
+    parameter type score_req_t = ud_score_req_t,
+    parameter type sums_t      = ud_sums_t
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  score_req_t                      score_req_i,
+    output logic                            score_ready_o,
+    // Only the leaf range of a partition and the tree set, outputs and base scores of a
+    // descriptor are read here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  ud_tenant_cfg_t                  tenant_cfg_i   [NumTenants],
+    input  ud_desc_t                        desc_i         [NumTenants][          2],
+    // Priority follows the urgent bit taken at admission, so a job keeps its class while it
+    // is scored.
+    input  logic           [NumTenants-1:0] backlogged_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  ud_frame_t                       frame_i,
+    input  ud_tree_wr_t                     tree_wr_i,
+    input  ud_leaf_wr_t                     leaf_wr_i,
+    output logic                            leaf_wr_ready_o,
+    output ud_exit_req_t                    exit_req_o     [  NumBanks][NumSubBanks],
+    input  ud_exit_rsp_t                    exit_rsp_i     [  NumBanks][NumSubBanks],
+    output sums_t                           sums_o,
+    output ud_fault_t                       fault_o
+);
+
+  localparam int unsigned NumJobs = 4;
+  localparam int unsigned JobW = $clog2(NumJobs);
+  localparam int unsigned BacklogJobs = NumJobs - 1;
+  localparam int unsigned SubSlots = NumSlots / NumSubBanks;
+  localparam int unsigned SubSlotW = $clog2(SubSlots);
+  localparam int unsigned PartW = LeafValW + SlotW;
+  localparam int unsigned WaitW = 8;
+  localparam int unsigned SpacingW = 6;
+  localparam int unsigned HoldW = 2;
+  localparam logic [HoldW-1:0] ClaimHold = 2'd2;
+
+  typedef logic [NumBanks-1:0][NumSubBanks-1:0][SubSlots-1:0] tree_set_t;
+
+  // Scoring slots, called jobs here
+  logic         [   NumJobs-1:0]                                             job_valid_q;
+  logic         [   NumJobs-1:0]                                             job_urgent_q;
+  logic         [   NumJobs-1:0]                                             job_fault_q;
+  logic         [   NumJobs-1:0]                                             job_done_q;
+  ud_tag_t      [   NumJobs-1:0]                                             job_tag_q;
+  logic         [   NumJobs-1:0][      NoutW-1:0]                            job_nout_q;
+  logic         [   NumJobs-1:0][ NumClasses-1:0][      SumW-1:0]            job_base_q;
+  tree_set_t    [   NumJobs-1:0]                                             job_pending_q;
+  logic         [   NumJobs-1:0][    NumJobs-1:0]                            older_q;
+
+  logic         [   NumJobs-1:0]                                             job_fault_d;
+  logic         [   NumJobs-1:0]                                             job_done_d;
+  tree_set_t    [   NumJobs-1:0]                                             job_pending_d;
+
+  // Priority
+  logic         [   NumJobs-1:0][    NumJobs-1:0]                            same_tenant;
+  logic         [   NumJobs-1:0]                                             urgent;
+  logic         [   NumJobs-1:0][    NumJobs-1:0]                            beats;
+  logic         [   NumJobs-1:0]                                             request_beats;
+
+  // Admission
+  // Only the tree set, outputs and base scores of the descriptor are taken
+  // verilator lint_off UNUSEDSIGNAL
+  ud_desc_t                                                                  request_desc;
+  // verilator lint_on UNUSEDSIGNAL
+  tree_set_t                                                                 request_trees;
+  logic                                                                      request_void;
+  logic         [   NumJobs-1:0]                                             leaving;
+  logic         [   NumJobs-1:0]                                             free;
+  logic         [        JobW:0]                                             backlog_held;
+  logic                                                                      load;
+  logic         [      JobW-1:0]                                             load_job;
+
+  // Sub-bank service
+  logic         [  NumBanks-1:0][NumSubBanks-1:0][   NumJobs-1:0]            win;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0]                            request_win;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0]                            winner_any;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0]                            winner_urgent;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0]                            blocked;
+  tree_set_t    [   NumJobs-1:0]                                             taken;
+  tree_set_t                                                                 request_taken;
+  ud_exit_req_t [  NumBanks-1:0][NumSubBanks-1:0]                            exit_req_d;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0][      JobW-1:0]            exit_job_d;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0]                            exit_valid_q;
+  ud_exit_req_t [  NumBanks-1:0][NumSubBanks-1:0]                            exit_req_q;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0][      JobW-1:0]            exit_job_q;
+
+  // Trees and leaf fetch
+  ud_tree_t     [  NumBanks-1:0][   NumSlots-1:0]                            tree_q;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0][   TenantW-1:0]            fetch_tenant;
+  ud_tree_t     [  NumBanks-1:0][NumSubBanks-1:0]                            fetch_tree;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0]                            fetch_counted;
+  ud_exit_rsp_t [  NumBanks-1:0][NumSubBanks-1:0]                            exit_rsp;
+  logic         [NumTenants-1:0][  LeafAddrW-1:0]                            leaf_lo;
+  logic         [NumTenants-1:0][  LeafAddrW-1:0]                            leaf_hi;
+  logic         [   NumJobs-1:0]                                             clear;
+  logic         [  NumBanks-1:0]                                             bank_wr_ready;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0]                            busy;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0][      JobW-1:0]            busy_job;
+  ud_fault_t    [  NumBanks-1:0][NumSubBanks-1:0]                            bank_fault;
+  logic         [  NumBanks-1:0][    NumJobs-1:0][NumClasses-1:0][PartW-1:0] bank_part;
+  ud_fault_t                                                                 fault_d;
+  ud_fault_t                                                                 fault_q;
+
+  // Completion
+  logic         [   NumJobs-1:0]                                             in_exit;
+  logic         [   NumJobs-1:0]                                             in_answer;
+  logic         [   NumJobs-1:0]                                             order_blocked;
+  logic         [   NumJobs-1:0]                                             finish_ready;
+  logic         [      JobW-1:0]                                             finish_job;
+  logic         [  NumBanks-1:0][ NumClasses-1:0][     PartW-1:0]            finish_part;
+
+  // Host leaf writes
+  logic                                                                      claim;
+  logic                                                                      target_any;
+  logic                                                                      target_urgent;
+  logic         [     WaitW-1:0]                                             wait_q;
+  logic         [  SpacingW-1:0]                                             spacing_q;
+  logic         [     HoldW-1:0]                                             hold_q;
+
+  // ---------------------------------------------------------------------------
+  // Priority: urgent tenants first, then the oldest admission
+
+  // Give an older job of a tenant the urgency of its younger ones, because they cannot leave
+  // before it.
+  always_comb begin
+    for (int i = 0; i < NumJobs; i++) begin
+      urgent[i] = 1'b0;
+      for (int k = 0; k < NumJobs; k++) begin
+        same_tenant[i][k] = (job_tag_q[i].tenant == job_tag_q[k].tenant);
+        if (job_valid_q[k] && job_urgent_q[k] && same_tenant[i][k]) begin
+          urgent[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NumJobs; i++) begin
+      for (int k = 0; k < NumJobs; k++) begin
+        beats[i][k] = (urgent[i] && !urgent[k]) || ((urgent[i] == urgent[k]) && older_q[i][k]);
+      end
+      request_beats[i] = score_req_i.urgent && !urgent[i];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion and cross-bank entry, one job per cycle in tenant order
+
+  always_comb begin
+    for (int j = 0; j < NumJobs; j++) begin
+      order_blocked[j] = 1'b0;
+      for (int k = 0; k < NumJobs; k++) begin
+        if ((k != j) && job_valid_q[k] && same_tenant[k][j] && older_q[k][j]) begin
+          order_blocked[j] = 1'b1;
+        end
+      end
+      finish_ready[j] = job_valid_q[j] && job_done_q[j] && !order_blocked[j];
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < NumJobs; j++) begin
+      leaving[j] = finish_ready[j];
+      for (int k = 0; k < NumJobs; k++) begin
+        if ((k != j) && finish_ready[k] && !beats[j][k]) begin
+          leaving[j] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    finish_job = '0;
+    for (int j = 0; j < NumJobs; j++) begin
+      if (leaving[j]) begin
+        finish_job = JobW'(j);
+      end
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      finish_part[b] = bank_part[b][finish_job];
+    end
+  end
+
+  ud_score_sum #(
+      .sums_t(sums_t),
+      .PartW (PartW)
+  ) u_sum (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (|leaving),
+      .urgent_i(job_urgent_q[finish_job]),
+      .fault_i (job_fault_q[finish_job]),
+      .tag_i   (job_tag_q[finish_job]),
+      .nout_i  (job_nout_q[finish_job]),
+      .base_i  (job_base_q[finish_job]),
+      .part_i  (finish_part),
+      .frame_i (frame_i),
+      .sums_o  (sums_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Admission
+
+  // Keep one job free for urgent tenants
+  always_comb begin
+    backlog_held = '0;
+    for (int j = 0; j < NumJobs; j++) begin
+      free[j] = !job_valid_q[j] || leaving[j];
+      if (job_valid_q[j] && !job_urgent_q[j] && !leaving[j]) begin
+        backlog_held = backlog_held + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    load_job = '0;
+    for (int j = NumJobs - 1; j >= 0; j--) begin
+      if (free[j]) begin
+        load_job = JobW'(j);
+      end
+    end
+  end
+
+  assign score_ready_o = |free && (score_req_i.urgent || (32'(backlog_held) < BacklogJobs));
+  assign load = score_req_i.valid && score_ready_o;
+
+  // Split the model's trees by sub-bank, slot parity choosing the sub-bank
+  assign request_desc = desc_i[score_req_i.tag.tenant][score_req_i.tag.slot];
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int h = 0; h < NumSubBanks; h++) begin
+        for (int k = 0; k < SubSlots; k++) begin
+          request_trees[b][h][k] = request_desc.trees[b][NumSubBanks*k+h];
+        end
+      end
+    end
+  end
+
+  assign request_void = score_req_i.tag.void_msg || (frame_i.valid && frame_i.bad
+      && (frame_i.frame_tag == score_req_i.tag.frame_tag));
+
+  // ---------------------------------------------------------------------------
+  // Sub-bank service, one tree per sub-bank and cycle
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int h = 0; h < NumSubBanks; h++) begin
+        logic [NumJobs-1:0] need;
+        logic               request_need;
+        for (int j = 0; j < NumJobs; j++) begin
+          need[j] = job_valid_q[j] && (job_pending_q[j][b][h] != '0);
+        end
+        request_need = load && (request_trees[b][h] != '0);
+
+        request_win[b][h] = request_need;
+        for (int k = 0; k < NumJobs; k++) begin
+          if (need[k] && !request_beats[k]) begin
+            request_win[b][h] = 1'b0;
+          end
+        end
+
+        for (int j = 0; j < NumJobs; j++) begin
+          win[b][h][j] = need[j] && !(request_need && request_beats[j]);
+          for (int k = 0; k < NumJobs; k++) begin
+            if ((k != j) && need[k] && !beats[j][k]) begin
+              win[b][h][j] = 1'b0;
+            end
+          end
+        end
+
+        winner_any[b][h] = request_win[b][h] || (win[b][h] != '0);
+        winner_urgent[b][h] = request_win[b][h] ? score_req_i.urgent : ((win[b][h] & urgent) != '0);
+      end
+    end
+  end
+
+  // Take the lowest pending tree of the winner
+  always_comb begin
+    request_taken = '0;
+    taken = '0;
+    exit_req_d = '0;
+    exit_job_d = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int h = 0; h < NumSubBanks; h++) begin
+        if (!blocked[b][h]) begin
+          if (request_win[b][h]) begin
+            request_taken[b][h] = request_trees[b][h] & (~request_trees[b][h] + 1'b1);
+            exit_req_d[b][h].valid = 1'b1;
+            exit_req_d[b][h].slot = {lowest(request_trees[b][h]), 1'(h)};
+            exit_req_d[b][h].ctx = score_req_i.tag.ctx;
+            exit_job_d[b][h] = load_job;
+          end
+          for (int j = 0; j < NumJobs; j++) begin
+            if (win[b][h][j]) begin
+              taken[j][b][h] = job_pending_q[j][b][h] & (~job_pending_q[j][b][h] + 1'b1);
+              exit_req_d[b][h].valid = 1'b1;
+              exit_req_d[b][h].slot = {lowest(job_pending_q[j][b][h]), 1'(h)};
+              exit_req_d[b][h].ctx = job_tag_q[j].ctx;
+              exit_job_d[b][h] = JobW'(j);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exit_valid_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        for (int h = 0; h < NumSubBanks; h++) begin
+          exit_valid_q[b][h] <= exit_req_d[b][h].valid;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int h = 0; h < NumSubBanks; h++) begin
+        if (exit_req_d[b][h].valid) begin
+          exit_req_q[b][h] <= exit_req_d[b][h];
+          exit_job_q[b][h] <= exit_job_d[b][h];
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_exit
+    for (genvar h = 0; h < NumSubBanks; h++) begin : g_sub
+      always_comb begin
+        exit_req_o[b][h]       = exit_req_q[b][h];
+        exit_req_o[b][h].valid = exit_valid_q[b][h];
+      end
+      assign exit_rsp[b][h] = exit_rsp_i[b][h];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Job state
+
+  always_comb begin
+    for (int j = 0; j < NumJobs; j++) begin
+      in_exit[j] = 1'b0;
+      in_answer[j] = 1'b0;
+      job_fault_d[j] = job_fault_q[j];
+      for (int b = 0; b < NumBanks; b++) begin
+        for (int h = 0; h < NumSubBanks; h++) begin
+          if (exit_valid_q[b][h] && (32'(exit_job_q[b][h]) == j)) begin
+            in_exit[j] = 1'b1;
+          end
+          if (busy[b][h] && (32'(busy_job[b][h]) == j)) begin
+            in_answer[j] = 1'b1;
+          end
+          if (bank_fault[b][h].valid && (32'(busy_job[b][h]) == j)) begin
+            job_fault_d[j] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // A job is done one cycle after its last leaf request has been answered, which is the
+  // cycle its last leaf is summed.
+  always_comb begin
+    for (int j = 0; j < NumJobs; j++) begin
+      clear[j] = load && (32'(load_job) == j);
+      if (clear[j]) begin
+        job_pending_d[j] = request_trees & ~request_taken;
+        job_done_d[j] = (request_trees == '0);
+      end else begin
+        job_pending_d[j] = job_pending_q[j] & ~taken[j];
+        job_done_d[j] = job_valid_q[j] && !leaving[j] && (job_pending_q[j] == '0) && !in_exit[j]
+            && !in_answer[j];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_valid_q   <= '0;
+      job_urgent_q  <= '0;
+      job_fault_q   <= '0;
+      job_done_q    <= '0;
+      job_pending_q <= '0;
+      older_q       <= '0;
+    end else begin
+      job_done_q    <= job_done_d;
+      job_pending_q <= job_pending_d;
+      for (int j = 0; j < NumJobs; j++) begin
+        if (clear[j]) begin
+          job_valid_q[j]  <= 1'b1;
+          job_urgent_q[j] <= score_req_i.urgent;
+          job_fault_q[j]  <= 1'b0;
+          for (int k = 0; k < NumJobs; k++) begin
+            if (k != j) begin
+              older_q[k][j] <= 1'b1;
+              older_q[j][k] <= 1'b0;
+            end
+          end
+        end else begin
+          job_fault_q[j] <= job_fault_d[j];
+          if (leaving[j]) begin
+            job_valid_q[j] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < NumJobs; j++) begin
+      if (clear[j]) begin
+        job_tag_q[j]          <= score_req_i.tag;
+        job_tag_q[j].void_msg <= request_void;
+        job_nout_q[j]         <= request_desc.nout;
+        job_base_q[j]         <= request_desc.base;
+      end else if (frame_i.valid && frame_i.bad && (frame_i.frame_tag == job_tag_q[j].frame_tag))
+      begin
+        job_tag_q[j].void_msg <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tree table
+
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if (tree_wr_i.valid && (32'(tree_wr_i.bank) == b) && (32'(tree_wr_i.slot) == s)) begin
+          tree_q[b][s] <= tree_wr_i.tree;
+        end
+      end
+    end
+  end
+
+  // Look up the requested trees for the leaf address
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int h = 0; h < NumSubBanks; h++) begin
+        fetch_tree[b][h] = tree_q[b][exit_req_q[b][h].slot];
+        fetch_tenant[b][h] = job_tag_q[exit_job_q[b][h]].tenant;
+        fetch_counted[b][h] = (NoutW'(fetch_tree[b][h].cls) < job_nout_q[exit_job_q[b][h]]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NumTenants; t++) begin
+      leaf_lo[t] = tenant_cfg_i[t].part.leaf_lo;
+      leaf_hi[t] = tenant_cfg_i[t].part.leaf_hi;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Banks
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    logic [NumSubBanks-1:0]           fetch_valid;
+    logic [NumSubBanks-1:0][JobW-1:0] fetch_job;
+
+    for (genvar h = 0; h < NumSubBanks; h++) begin : g_sub
+      assign fetch_valid[h] = exit_valid_q[b][h];
+      assign fetch_job[h]   = exit_job_q[b][h];
+    end
+
+    ud_score_bank #(
+        .Bank   (b),
+        .NumJobs(NumJobs),
+        .JobW   (JobW),
+        .PartW  (PartW)
+    ) u_bank (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .fetch_valid_i  (fetch_valid),
+        .fetch_job_i    (fetch_job),
+        .fetch_tenant_i (fetch_tenant[b]),
+        .fetch_tree_i   (fetch_tree[b]),
+        .fetch_counted_i(fetch_counted[b]),
+        .exit_rsp_i     (exit_rsp[b]),
+        .leaf_lo_i      (leaf_lo),
+        .leaf_hi_i      (leaf_hi),
+        .clear_i        (clear),
+        .leaf_wr_i      (leaf_wr_i),
+        .leaf_wr_ready_o(bank_wr_ready[b]),
+        .busy_o         (busy[b]),
+        .busy_job_o     (busy_job[b]),
+        .fault_o        (bank_fault[b]),
+        .part_o         (bank_part[b])
+    );
+  end
+
+  // Report the first leaf fault of the cycle
+  always_comb begin
+    fault_d = '0;
+    for (int b = NumBanks - 1; b >= 0; b--) begin
+      for (int h = NumSubBanks - 1; h >= 0; h--) begin
+        if (bank_fault[b][h].valid) begin
+          fault_d = bank_fault[b][h];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_q <= '0;
+    end else begin
+      fault_q <= fault_d;
+    end
+  end
+
+  assign fault_o = fault_q;
+
+  // ---------------------------------------------------------------------------
+  // Host leaf writes
+
+  assign leaf_wr_ready_o = |bank_wr_ready;
+
+  // Hold back a tree on the target sub-bank so that the write finds it idle two cycles later.
+  // Only a backlogged job is held back, at most once in 64 cycles, unless the write has
+  // waited 255 cycles.
+  assign target_any = winner_any[leaf_wr_i.bank][leaf_wr_i.sub];
+  assign target_urgent = winner_urgent[leaf_wr_i.bank][leaf_wr_i.sub];
+  assign claim = leaf_wr_i.valid && !leaf_wr_ready_o && (hold_q == '0) && target_any
+      && ((wait_q == '1) || ((spacing_q == '1) && !target_urgent));
+
+  always_comb begin
+    blocked = '0;
+    blocked[leaf_wr_i.bank][leaf_wr_i.sub] = claim;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q    <= '0;
+      spacing_q <= '0;
+      hold_q    <= '0;
+    end else begin
+      if (!leaf_wr_i.valid || leaf_wr_ready_o) begin
+        wait_q <= '0;
+      end else if (wait_q != '1) begin
+        wait_q <= wait_q + 1'b1;
+      end
+
+      if (claim) begin
+        spacing_q <= '0;
+      end else if (spacing_q != '1) begin
+        spacing_q <= spacing_q + 1'b1;
+      end
+
+      if (claim) begin
+        hold_q <= ClaimHold;
+      end else if (hold_q != '0) begin
+        hold_q <= hold_q - 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lowest set bit of a sub-bank tree set
+  function automatic logic [SubSlotW-1:0] lowest(logic [SubSlots-1:0] set);
+    lowest = '0;
+    for (int k = SubSlots - 1; k >= 0; k--) begin
+      if (set[k]) begin
+        lowest = SubSlotW'(k);
+      end
+    end
+  endfunction
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Checks
+  // The checks sample the reset only to disable themselves.
+  // verilator lint_off SYNCASYNCNET
+
+  logic [JobW:0] backlog_jobs;
+
+  always_comb begin
+    backlog_jobs = '0;
+    for (int j = 0; j < NumJobs; j++) begin
+      if (job_valid_q[j] && !job_urgent_q[j]) begin
+        backlog_jobs = backlog_jobs + 1'b1;
+      end
+    end
+  end
+
+  a_backlog_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(backlog_jobs) <= BacklogJobs)
+  else $error("ud_score: backlogged tenants hold every job");
+
+  a_load_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> free[load_job])
+  else $error("ud_score: request loaded into a busy job");
+
+  a_one_leaving :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(leaving))
+  else $error("ud_score: two jobs enter the cross-bank adder");
+
+  a_leave_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      leaving[finish_job] |-> !order_blocked[finish_job])
+  else $error("ud_score: job leaves ahead of an older job of its tenant");
+
+  a_claim_idles :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> ##2 !busy[$past(
+      leaf_wr_i.bank, 2
+  )][$past(
+      leaf_wr_i.sub, 2
+  )])
+  else $error("ud_score: claimed sub-bank not idle");
+
+  for (genvar j = 0; j < NumJobs; j++) begin : g_check_job
+    a_done_drained :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        job_valid_q[j] && job_done_q[j] |-> !in_exit[j] && !in_answer[j]
+        && (job_pending_q[j] == '0))
+    else $error("ud_score: job %0d done with trees in flight", j);
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_check_bank
+    for (genvar h = 0; h < NumSubBanks; h++) begin : g_check_sub
+      a_exit_of_valid_job :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          exit_valid_q[b][h] |-> job_valid_q[exit_job_q[b][h]])
+      else $error("ud_score: exit request of an idle job");
+    end
+  end
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
