@@ -389,8 +389,8 @@ package ud_pkg;
     logic drop_truncated;
     logic drop_fault;
     logic drop_void;
-    logic [LaneW:0] compares;
-    logic row;
+    logic [LaneW+BankW:0] compares;
+    logic [BankW:0] row;
   } ud_sched_evt_t;
 
   typedef struct packed {

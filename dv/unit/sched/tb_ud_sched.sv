@@ -1,0 +1,1085 @@
+// Scheduler unit testbench
+
+module tb_ud_sched;
+  import ud_pkg::*;
+  import ud_sched_tb_pkg::*;
+
+  localparam int unsigned DrainLimit = 60000;
+  localparam int unsigned QuietCycles = 64;
+  localparam int unsigned FaultCommit = 600;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // Design ports
+  ud_ing_t                              ing;
+  ud_tenant_cfg_t                       tenant_cfg   [NumTenants];
+  ud_desc_t                             desc         [NumTenants] [2];
+  ud_wheel_bank_t                       wheel        [  NumBanks];
+  ud_row_wr_t                           row_wr;
+  logic                                 row_wr_ready;
+  logic           [  NumBanks-1:0]      host_claim;
+  ud_grant_t                            grant        [  NumBanks];
+  ud_fvec_t                             opvec        [NumTenants] [2];
+  ud_merge_t                            merge        [  NumBanks];
+  ud_alloc_t                            alloc        [NumTenants];
+  ud_score_req_t                        score_req;
+  logic                                 score_ready;
+  ud_release_t                          release_ctx;
+  logic           [NumTenants-1:0]      out_credit;
+  logic           [NumTenants-1:0]      backlogged;
+  logic           [NumTenants-1:0][1:0] slot_busy;
+  ud_fault_t                            fault;
+  ud_sched_evt_t                        evt          [NumTenants];
+
+  ud_sched #(
+      .ing_t      (ud_ing_t),
+      .grant_t    (ud_grant_t),
+      .merge_t    (ud_merge_t),
+      .score_req_t(ud_score_req_t)
+  ) dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .ing_i         (ing),
+      .tenant_cfg_i  (tenant_cfg),
+      .desc_i        (desc),
+      .wheel_i       (wheel),
+      .row_wr_i      (row_wr),
+      .row_wr_ready_i(row_wr_ready),
+      .host_claim_i  (host_claim),
+      .grant_o       (grant),
+      .opvec_o       (opvec),
+      .merge_i       (merge),
+      .alloc_o       (alloc),
+      .score_req_o   (score_req),
+      .score_ready_i (score_ready),
+      .release_i     (release_ctx),
+      .out_credit_i  (out_credit),
+      .backlogged_o  (backlogged),
+      .slot_busy_o   (slot_busy),
+      .fault_o       (fault),
+      .evt_o         (evt)
+  );
+
+  // Test state
+  test_cfg_t tc;
+  rng_c rng;
+  msg_c msgs[$];
+  beat_c beats[$];
+  int beat_pos;
+  longint cycle;
+  int errors;
+  longint checks;
+  int field_off[NumTypes][NumFields];
+  int field_width[NumTypes][NumFields];
+  logic [NumFields-1:0] row_mask[NumBanks][NumRows];
+  int row_lanes[NumBanks][NumRows];
+  ud_row_wr_t row_writes[$];
+  ud_grant_t grant_d1[NumBanks];
+  ud_grant_t grant_d2[NumBanks];
+  logic [NumBanks-1:0] claim_d1;
+
+  // Per tenant
+  int ctx_seq[NumTenants][NumContexts];
+  logic [NumBanks-1:0][NumSlots-1:0] ctx_trees[NumTenants][NumContexts];
+  longint last_admitted[NumTenants];
+  longint last_settle[NumTenants];
+  int inflight[NumTenants];
+  int admitted_count[NumTenants];
+  int scoring_slot[NumTenants][2];
+  int sub_evt[NumTenants];
+  int overflow_evt[NumTenants];
+  int truncated_evt[NumTenants];
+  int fault_evt[NumTenants];
+  int void_evt[NumTenants];
+  longint rows_evt[NumTenants];
+  longint compares_evt[NumTenants];
+  longint rows_expected[NumTenants];
+  longint compares_expected[NumTenants];
+  int sub_model[NumTenants];
+  int truncated_model[NumTenants];
+  int ctx_release[NumTenants][$];
+  longint release_due[NumTenants][$];
+  longint credit_due[NumTenants][$];
+  int release_next;
+  int dual_starts;
+  int dual_dones;
+  int latency_checked;
+  int latency_worst;
+  int inflight_worst;
+
+  // Fault and commit control
+  int fault_tenant;
+  int fault_bank;
+  int fault_row;
+  int faults_seen;
+  longint fault_cycle;
+  longint recover_cycle;
+  int commit_tenant;
+  int commit_stage;
+  int commits_done;
+
+  // Report a failed check
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 20) $display("  ERROR cycle %0d: %s", cycle, what);
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) fail(what);
+  endfunction
+
+  // Build the field table
+  function automatic void make_fields();
+    for (int y = 0; y < NumTypes; y++) begin
+      for (int f = 0; f < NumFields; f++) begin
+        field_off[y][f]   = rng.range(0, tc.max_offset);
+        field_width[y][f] = rng.range(1, 4);
+      end
+    end
+  endfunction
+
+  // Build one model in the given rows of every bank
+  function automatic void make_model(int t, int s, int base, int size, bit bad);
+    logic [NumFields-1:0] pool;
+    logic [NumFields-1:0] fm;
+    int count;
+    pool = '0;
+    for (int i = 0; i < tc.pool_fields; i++) pool[rng.range(0, NumFields-1)] = 1'b1;
+    desc[t][s] = '0;
+    fm = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      count = rng.range(tc.exact_rows ? tc.max_rows : 0, (size < tc.max_rows) ? size : tc.max_rows);
+      if (bad && b == 0 && count == 0) count = 1;
+      desc[t][s].rows[b].first = RowW'(base + rng.range(0, size - count));
+      desc[t][s].rows[b].count = RowCountW'(count);
+      desc[t][s].trees[b] = NumSlots'(rng.next());
+      for (int r = 0; r < count; r++) begin
+        int row;
+        logic [NumFields-1:0] mask;
+        row  = int'(desc[t][s].rows[b].first) + r;
+        mask = '0;
+        do begin
+          for (int i = 0; i < rng.range(1, 3); i++) begin
+            int f;
+            f = rng.range(0, NumFields - 1);
+            if (pool[f]) mask[f] = 1'b1;
+          end
+        end while (mask == '0);
+        row_mask[b][row]  = mask;
+        row_lanes[b][row] = rng.range(1, NumLanes);
+        fm |= mask;
+      end
+    end
+    desc[t][s].feature_mask = fm;
+    desc[t][s].type_mask = '0;
+    for (int y = 0; y < NumTypes; y++) desc[t][s].type_mask[y] = rng.chance(tc.type_pct);
+    if (desc[t][s].type_mask == '0) desc[t][s].type_mask[rng.range(0, NumTypes-1)] = 1'b1;
+    desc[t][s].nout = 1;
+
+    // Make one row read a field the model does not name
+    if (bad) begin
+      int f;
+      f = 0;
+      while (fm[f]) f++;
+      fault_bank = 0;
+      fault_row = int'(desc[t][s].rows[0].first) + int'(desc[t][s].rows[0].count) - 1;
+      row_mask[0][fault_row][f] = 1'b1;
+    end
+
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int r = 0; r < int'(desc[t][s].rows[b].count); r++) begin
+        ud_row_wr_t wr;
+        int row;
+        row = int'(desc[t][s].rows[b].first) + r;
+        wr = '0;
+        wr.valid = 1'b1;
+        wr.bank = BankW'(b);
+        wr.row = RowW'(row);
+        wr.feature_mask = row_mask[b][row];
+        for (int l = 0; l < row_lanes[b][row]; l++) begin
+          wr.nodes[l].valid   = 1'b1;
+          wr.nodes[l].feature = FeatW'(l);
+        end
+        row_writes.push_back(wr);
+      end
+    end
+  endfunction
+
+  // Pack messages into one frame and cut it into beats
+  function automatic void make_frame(int frame_index, ref int unsigned seq);
+    int payload;
+    int pos;
+    int first;
+    int beat_count;
+    bit bad;
+    int starts[$];
+    int ends[$];
+    payload = rng.range(tc.min_payload, tc.max_payload);
+    pos = 0;
+    first = msgs.size();
+    bad = rng.chance(tc.bad_pct);
+    while (payload - pos >= 2) begin
+      msg_c m;
+      int   len;
+      int   end_byte;
+      len = rng.chance(tc.short_pct) ? rng.range(2, 7) : rng.range(tc.min_len, tc.max_len);
+
+      // A beat has room for one message starting after its byte 0
+      if (pos % 8 >= 1 && pos % 8 <= 6 && (pos + len) / 8 == pos / 8 && (pos + len) % 8 >= 1
+          && (pos + len) % 8 <= 6) begin
+        len = 8 - pos % 8;
+      end
+      end_byte = (pos + len < payload) ? pos + len : payload;
+      m = new();
+      m.seq = seq++;
+      m.frame_tag = frame_index % 65536;
+      m.msg_no = msgs.size() - first;
+      m.mtype = rng.range(0, NumTypes - 1);
+      m.start_beat = (pos + 1) / 8;
+      m.done_beat = (end_byte - 1) / 8;
+      m.bad_frame = bad;
+      for (int f = 0; f < NumFields; f++) begin
+        int last;
+        last = pos + field_off[m.mtype][f] + field_width[m.mtype][f] - 1;
+        if (last < end_byte) begin
+          m.land_beat[f] = (last / 8 > m.start_beat) ? last / 8 : m.start_beat;
+        end else begin
+          m.absent[f] = 1'b1;
+        end
+      end
+      msgs.push_back(m);
+      starts.push_back(pos);
+      ends.push_back(end_byte);
+      pos += len;
+    end
+
+    // Lane 0 owns byte 0 of the beat, lane 1 starts later in it
+    beat_count = (payload + 7) / 8;
+    for (int k = 0; k < beat_count; k++) begin
+      beat_c bt;
+      bt = new();
+      bt.beat = k;
+      for (int i = 0; i < starts.size(); i++) begin
+        msg_c m;
+        m = msgs[first+i];
+        if (starts[i] <= 8 * k && ends[i] > 8 * k) begin
+          bt.msg[0]   = first + i;
+          bt.start[0] = m.start_beat == k;
+          bt.done[0]  = m.done_beat == k;
+        end else if (starts[i] > 8 * k && starts[i] % 8 != 7 && starts[i] < 8 * k + 8) begin
+          bt.msg[1]   = first + i;
+          bt.start[1] = 1'b1;
+          bt.done[1]  = m.done_beat == k;
+        end
+      end
+      if (k == beat_count - 1) begin
+        bt.close = 1'b1;
+        bt.bad = bad;
+        bt.frame_tag = frame_index % 65536;
+      end
+      beats.push_back(bt);
+      if (k != beat_count - 1 && rng.chance(tc.gap_pct)) begin
+        repeat (rng.range(
+            1, 3
+        )) begin
+          beat_c idle;
+          idle = new();
+          beats.push_back(idle);
+        end
+      end
+    end
+    repeat (rng.range(
+        0, tc.frame_gap
+    )) begin
+      beat_c idle;
+      idle = new();
+      beats.push_back(idle);
+    end
+  endfunction
+
+  // Set up tenants, models, wheels and the feed
+  function automatic void setup();
+    int unsigned seq;
+    int region;
+    rng = new(tc.seed);
+    msgs.delete();
+    beats.delete();
+    row_writes.delete();
+    beat_pos = 0;
+    errors = 0;
+    checks = 0;
+    faults_seen = 0;
+    fault_cycle = -1;
+    recover_cycle = -1;
+    fault_tenant = tc.fault ? 0 : -1;
+    commit_tenant = -1;
+    commit_stage = 0;
+    commits_done = 0;
+    release_next = 0;
+    dual_starts = 0;
+    dual_dones = 0;
+    latency_checked = 0;
+    latency_worst = 0;
+    inflight_worst = 0;
+    make_fields();
+    region = NumRows / tc.tenants;
+    for (int t = 0; t < NumTenants; t++) begin
+      tenant_cfg[t] = '0;
+      desc[t][0] = '0;
+      desc[t][1] = '0;
+      last_admitted[t] = -1;
+      last_settle[t] = -1;
+      inflight[t] = 0;
+      admitted_count[t] = 0;
+      scoring_slot[t] = '{0, 0};
+      sub_evt[t] = 0;
+      overflow_evt[t] = 0;
+      truncated_evt[t] = 0;
+      fault_evt[t] = 0;
+      void_evt[t] = 0;
+      rows_evt[t] = 0;
+      compares_evt[t] = 0;
+      rows_expected[t] = 0;
+      compares_expected[t] = 0;
+      sub_model[t] = 0;
+      truncated_model[t] = 0;
+      ctx_release[t].delete();
+      release_due[t].delete();
+      credit_due[t].delete();
+      for (int k = 0; k < NumContexts; k++) begin
+        ctx_seq[t][k]   = -1;
+        ctx_trees[t][k] = '0;
+      end
+      if (t < tc.tenants) begin
+        tenant_cfg[t].enable = 1'b1;
+        tenant_cfg[t].model_valid = 1'b1;
+        tenant_cfg[t].model_slot = 1'b0;
+        tenant_cfg[t].weight = WeightW'(rng.range(1, 4));
+        make_model(t, 0, t * region, region / 2, 1'b0);
+        make_model(t, 1, t * region + region / 2, region / 2, t == fault_tenant);
+      end
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int i = 0; i < WheelSlots; i++) begin
+        wheel[b][i].valid  = tc.wheel;
+        wheel[b][i].tenant = TenantW'(i % tc.tenants);
+      end
+      grant_d1[b] = '0;
+      grant_d2[b] = '0;
+    end
+    claim_d1 = '0;
+    seq = 0;
+    for (int i = 0; i < tc.frames; i++) make_frame(i, seq);
+  endfunction
+
+  // Build the ingress update of one message lane
+  function automatic ud_msg_t lane_update(int id, int k, bit start, bit done);
+    ud_msg_t u;
+    msg_c m;
+    m = msgs[id];
+    u = '0;
+    u.valid = 1'b1;
+    u.start = start;
+    u.done = done;
+    u.mtype = TypeW'(m.mtype);
+    u.seq = m.seq;
+    u.frame_tag = FrameTagW'(m.frame_tag);
+    u.msg_no = MsgNoW'(m.msg_no);
+    for (int f = 0; f < NumFields; f++) begin
+      u.vec.key[f] = key_of(m.seq, f);
+      if (m.land_beat[f] >= 0 && m.land_beat[f] <= k) begin
+        u.vec.landed[f] = 1'b1;
+        u.vec.known[f]  = 3'd4;
+        if (m.land_cycle[f] < 0) m.land_cycle[f] = cycle;
+      end
+    end
+    if (done) begin
+      u.absent = m.absent;
+      m.done_cycle = cycle;
+    end
+    return u;
+  endfunction
+
+  // Predict subscriptions at a message start
+  function automatic void subscribe(int id);
+    msg_c m;
+    m = msgs[id];
+    for (int t = 0; t < NumTenants; t++) begin
+      bit s;
+      s = tenant_cfg[t].model_slot;
+      m.slot[t] = s;
+      m.sub[t] = tenant_cfg[t].enable && !tenant_cfg[t].faulted && tenant_cfg[t].model_valid
+          && desc[t][s].type_mask[m.mtype];
+      m.strict[t] = !(t == fault_tenant && recover_cycle < 0);
+      if (m.sub[t] && m.strict[t]) begin
+        sub_model[t]++;
+        if ((m.absent & desc[t][s].feature_mask) != '0) truncated_model[t]++;
+      end
+    end
+  endfunction
+
+  // Drive the inputs of this cycle
+  task automatic drive();
+    beat_c bt;
+
+    // Commit the faulty model in mid-traffic, latch its fault after a few cycles, then return
+    // the tenant to its good model
+    if (fault_tenant >= 0 && cycle == longint'(FaultCommit))
+      tenant_cfg[fault_tenant].model_slot = 1'b1;
+    if (fault_cycle >= 0 && cycle == fault_cycle + 3) tenant_cfg[fault_tenant].faulted = 1'b1;
+    if (fault_cycle >= 0 && cycle == fault_cycle + 200) begin
+      tenant_cfg[fault_tenant].faulted = 1'b0;
+      tenant_cfg[fault_tenant].model_slot = 1'b0;
+      recover_cycle = cycle;
+    end
+
+    // Reload a drained shadow model and commit it
+    if (tc.commit) commit_step();
+
+    // Feed
+    ing = '0;
+    if (beat_pos < beats.size()) begin
+      bt = beats[beat_pos++];
+      for (int l = 0; l < 2; l++) begin
+        if (bt.msg[l] >= 0) begin
+          ing.lane[l] = lane_update(bt.msg[l], bt.beat, bt.start[l], bt.done[l]);
+          if (bt.start[l]) begin
+            msgs[bt.msg[l]].start_cycle = cycle;
+            subscribe(bt.msg[l]);
+          end
+        end
+      end
+      if (bt.start[0] && bt.start[1]) dual_starts++;
+      if (bt.done[0] && bt.done[1]) dual_dones++;
+      if (bt.close) begin
+        ing.frame.valid = 1'b1;
+        ing.frame.bad = bt.bad;
+        ing.frame.frame_tag = FrameTagW'(bt.frame_tag);
+        foreach (msgs[i]) begin
+          if (msgs[i].frame_tag == bt.frame_tag && msgs[i].close_cycle < 0) begin
+            msgs[i].close_cycle = cycle;
+          end
+        end
+      end
+    end
+
+    // Answer every grant with its merge two cycles later
+    for (int b = 0; b < NumBanks; b++) begin
+      merge[b] = '0;
+      if (grant_d2[b].valid) begin
+        merge[b].valid    = 1'b1;
+        merge[b].tenant   = grant_d2[b].tenant;
+        merge[b].ctx      = grant_d2[b].ctx;
+        merge[b].resolved = 1'b1;
+      end
+    end
+
+    // Release one record a cycle, in order per tenant
+    release_ctx = '0;
+    for (int i = 0; i < NumTenants; i++) begin
+      int t;
+      t = (release_next + i) % NumTenants;
+      if (!release_ctx.valid && release_due[t].size() != 0 && release_due[t][0] <= cycle) begin
+        int k;
+        void'(release_due[t].pop_front());
+        k = ctx_release[t].pop_front();
+        release_ctx.valid = 1'b1;
+        release_ctx.dropped = rng.chance(10);
+        release_ctx.tenant = TenantW'(t);
+        release_ctx.ctx = CtxW'(k);
+        scoring_slot[t][msgs[ctx_seq[t][k]].slot[t]]--;
+        ctx_seq[t][k] = -1;
+        credit_due[t].push_back(cycle + longint'(rng.range(1, tc.credit_max)));
+        release_next = t + 1;
+      end
+    end
+
+    // Return output-queue credit
+    for (int t = 0; t < NumTenants; t++) begin
+      out_credit[t] = 1'b0;
+      if (credit_due[t].size() != 0 && credit_due[t][0] <= cycle) begin
+        void'(credit_due[t].pop_front());
+        out_credit[t] = 1'b1;
+        inflight[t]--;
+      end
+    end
+
+    score_ready = rng.chance(tc.ready_pct);
+    for (int b = 0; b < NumBanks; b++) host_claim[b] = rng.chance(tc.claim_pct);
+
+    row_wr = '0;
+    row_wr_ready = 1'b1;
+    if (row_writes.size() != 0) row_wr = row_writes.pop_front();
+
+  endtask
+
+  task automatic commit_step();
+    int region;
+    region = NumRows / tc.tenants;
+    if (commit_stage == 0 && rng.chance(2)) begin
+      int t;
+      bit s;
+      t = rng.range(0, tc.tenants - 1);
+      s = !tenant_cfg[t].model_slot;
+      if (!slot_busy[t][s] && scoring_slot[t][s] == 0 && row_writes.size() == 0) begin
+        make_model(t, int'(s), t * region + int'(s) * (region / 2), region / 2, 1'b0);
+        commit_tenant = t;
+        commit_stage  = 1;
+      end
+    end else if (commit_stage == 1 && row_writes.size() == 0) begin
+      tenant_cfg[commit_tenant].model_slot = !tenant_cfg[commit_tenant].model_slot;
+      commit_stage = 0;
+      commits_done++;
+    end
+  endtask
+
+  // Check the operand vector read by last cycle's grants
+  function automatic void check_grant(int b, ud_grant_t g);
+    int t;
+    int k;
+    ud_fvec_t v;
+    int unsigned seq;
+    msg_c m;
+    logic [NumFields-1:0] mask;
+    int expected_row;
+    t   = int'(g.tenant);
+    k   = int'(g.ctx);
+    v   = opvec[t][g.port];
+    seq = int'(v.key[0] >> 5);
+    check(t < tc.tenants, $sformatf("bank %0d granted idle tenant %0d", b, t));
+    if (seq >= msgs.size() || v.key[0][4:0] != 5'd0) begin
+      fail($sformatf("bank %0d tenant %0d ctx %0d: port %0d holds no message", b, t, k, g.port));
+      return;
+    end
+    m = msgs[seq];
+    check(m.sub[t], $sformatf("tenant %0d granted seq %0d it did not subscribe", t, seq));
+    if (ctx_seq[t][k] < 0) begin
+      ctx_seq[t][k] = int'(seq);
+      check(ctx_trees[t][k] == desc[t][m.slot[t]].trees, $sformatf(
+            "tenant %0d ctx %0d allocated with the wrong trees", t, k));
+    end
+    check(ctx_seq[t][k] == int'(seq), $sformatf(
+          "tenant %0d ctx %0d: row of seq %0d read seq %0d", t, k, ctx_seq[t][k], seq));
+    check(g.slot == m.slot[t], $sformatf("tenant %0d seq %0d granted on slot %0d", t, seq, g.slot));
+    check(!g.prefix, "prefix grant");
+    expected_row = int'(desc[t][m.slot[t]].rows[b].first) + m.next_row[t][b];
+    check(
+        m.next_row[t][b] < int'(desc[t][m.slot[t]].rows[b].count) && int'(g.row) == expected_row,
+        $sformatf(
+        "tenant %0d seq %0d bank %0d: row %0d granted, %0d expected", t, seq, b, g.row, expected_row
+        ));
+    m.next_row[t][b]++;
+    mask = row_mask[b][g.row];
+    for (int f = 0; f < NumFields; f++) begin
+      if (mask[f]) begin
+        check(m.land_cycle[f] >= 0 && m.land_cycle[f] <= cycle - 2, $sformatf(
+              "tenant %0d seq %0d bank %0d row %0d: field %0d not landed before the grant",
+              t,
+              seq,
+              b,
+              g.row,
+              f
+              ));
+        check(v.landed[f] && v.key[f] == key_of(seq, f), $sformatf(
+              "tenant %0d seq %0d: operand field %0d wrong", t, seq, f));
+      end
+    end
+    m.last_grant[t] = cycle - 1;
+    rows_expected[t]++;
+    compares_expected[t] += longint'(row_lanes[b][g.row]);
+  endfunction
+
+  // Check a scoring admission
+  function automatic void check_admit();
+    ud_tag_t tag;
+    int t;
+    int k;
+    msg_c m;
+    tag = score_req.tag;
+    t   = int'(tag.tenant);
+    k   = int'(tag.ctx);
+    if (tag.seq >= msgs.size()) begin
+      fail($sformatf("tenant %0d admitted unknown seq %0d", t, tag.seq));
+      return;
+    end
+    m = msgs[tag.seq];
+    check(m.sub[t] && !m.admitted[t], $sformatf(
+          "tenant %0d admitted seq %0d twice or unsubscribed", t, tag.seq));
+    m.admitted[t] = 1'b1;
+    check(longint'(tag.seq) > last_admitted[t], $sformatf(
+          "tenant %0d admitted seq %0d after %0d", t, tag.seq, last_admitted[t]));
+    last_admitted[t] = longint'(tag.seq);
+    for (int b = 0; b < NumBanks; b++) begin
+      check(m.next_row[t][b] == int'(desc[t][m.slot[t]].rows[b].count), $sformatf(
+            "tenant %0d seq %0d admitted with bank %0d at row %0d of %0d",
+            t,
+            tag.seq,
+            b,
+            m.next_row[t][b],
+            desc[t][m.slot[t]].rows[b].count
+            ));
+    end
+    check(m.last_grant[t] < 0 || cycle >= m.last_grant[t] + 3, $sformatf(
+          "tenant %0d seq %0d admitted before its last merge", t, tag.seq));
+    if (ctx_seq[t][k] < 0) begin
+      ctx_seq[t][k] = int'(tag.seq);
+      check(ctx_trees[t][k] == desc[t][m.slot[t]].trees, $sformatf(
+            "tenant %0d ctx %0d allocated with the wrong trees", t, k));
+    end
+    check(ctx_seq[t][k] == int'(tag.seq), $sformatf(
+          "tenant %0d ctx %0d admitted seq %0d but held seq %0d", t, k, tag.seq, ctx_seq[t][k]));
+    check(
+        tag.slot == m.slot[t] && int'(tag.frame_tag) == m.frame_tag && int'(tag.msg_no) == m.msg_no,
+        $sformatf("tenant %0d seq %0d: wrong tag", t, tag.seq));
+    check((m.absent & desc[t][m.slot[t]].feature_mask) == '0, $sformatf(
+          "tenant %0d seq %0d admitted though a referenced field is absent", t, tag.seq));
+    if (m.bad_frame && m.close_cycle >= 0) begin
+      check(tag.void_msg, $sformatf(
+            "tenant %0d seq %0d of a bad frame admitted without void", t, tag.seq));
+    end else begin
+      check(!tag.void_msg, $sformatf("tenant %0d seq %0d admitted void", t, tag.seq));
+    end
+    check(score_req.urgent == !backlogged[t], "urgent flag differs from backlogged");
+    if (t == fault_tenant && fault_cycle >= 0) begin
+      check(m.start_cycle > fault_cycle, $sformatf(
+            "tenant %0d seq %0d from before the fault admitted after it", t, tag.seq));
+    end
+
+    // Alone and idle at its start, a message is scored within its busiest bank's rows plus the
+    // grant, merge and admission cycles after its last referenced field lands
+    if (tc.latency && m.start_cycle > last_settle[t] + 1) begin
+      longint ready_cycle;
+      int rows;
+      ready_cycle = m.start_cycle;
+      rows = 0;
+      for (int f = 0; f < NumFields; f++) begin
+        if (desc[t][m.slot[t]].feature_mask[f] && m.land_cycle[f] > ready_cycle) begin
+          ready_cycle = m.land_cycle[f];
+        end
+      end
+      for (int b = 0; b < NumBanks; b++) begin
+        if (int'(desc[t][m.slot[t]].rows[b].count) > rows)
+          rows = int'(desc[t][m.slot[t]].rows[b].count);
+      end
+      latency_checked++;
+      if (int'(cycle - ready_cycle) - rows > latency_worst) begin
+        latency_worst = int'(cycle - ready_cycle) - rows;
+      end
+      check(cycle <= ready_cycle + longint'(rows) + 3, $sformatf(
+            "tenant %0d seq %0d admitted %0d cycles after its rows could issue (%0d rows)",
+            t,
+            tag.seq,
+            cycle - ready_cycle,
+            rows
+            ));
+    end
+    last_settle[t] = cycle;
+    inflight[t]++;
+    check(inflight[t] <= int'(OutDepth), $sformatf("tenant %0d over its output credit", t));
+    if (inflight[t] > inflight_worst) inflight_worst = inflight[t];
+    admitted_count[t]++;
+    scoring_slot[t][m.slot[t]]++;
+    ctx_release[t].push_back(k);
+    release_due[t].push_back(cycle + longint'(rng.range(1, tc.release_max)));
+  endfunction
+
+  // Sample the outputs of this cycle
+  function automatic void sample ();
+    for (int b = 0; b < NumBanks; b++) begin
+      if (grant_d1[b].valid) check_grant(b, grant_d1[b]);
+      if (grant[b].valid) begin
+        check(!claim_d1[b], $sformatf("bank %0d granted after a host claim", b));
+      end
+    end
+
+    for (int t = 0; t < NumTenants; t++) begin
+      if (alloc[t].valid) begin
+        check(t < tc.tenants, $sformatf("idle tenant %0d allocated", t));
+        ctx_seq[t][alloc[t].ctx]   = -1;
+        ctx_trees[t][alloc[t].ctx] = alloc[t].trees;
+      end
+    end
+
+    if (score_req.valid && score_ready) check_admit();
+
+    if (fault.valid) begin
+      faults_seen++;
+      check(
+          int'(fault.tenant) == fault_tenant && fault.cause == FaultFeature
+            && int'(fault.addr) == fault_bank * NumRows + fault_row,
+          $sformatf("fault tenant %0d cause %0d addr %0d", fault.tenant, fault.cause, fault.addr));
+      if (fault_cycle < 0) begin
+        fault_cycle = cycle;
+        $display("  fault reported in cycle %0d, tenant %0d backlogged %0d", cycle, fault.tenant,
+                 backlogged[fault.tenant]);
+      end
+    end
+
+    for (int t = 0; t < NumTenants; t++) begin
+      sub_evt[t] += int'(evt[t].subscribed);
+      overflow_evt[t] += int'(evt[t].drop_overflow);
+      truncated_evt[t] += int'(evt[t].drop_truncated);
+      fault_evt[t] += int'(evt[t].drop_fault);
+      void_evt[t] += int'(evt[t].drop_void);
+      rows_evt[t] += longint'(evt[t].row);
+      compares_evt[t] += longint'(evt[t].compares);
+      for (int s = 0; s < 2; s++) begin
+        if (scoring_slot[t][s] != 0) begin
+          check(slot_busy[t][s], $sformatf("tenant %0d slot %0d idle with a record in scoring", t, s
+                ));
+        end
+      end
+    end
+
+    for (int b = 0; b < NumBanks; b++) begin
+      grant_d2[b] = grant_d1[b];
+      grant_d1[b] = grant[b];
+      claim_d1[b] = host_claim[b];
+    end
+  endfunction
+
+  // Messages a tenant still has to account for
+  function automatic int unsettled(int t);
+    return sub_evt[t] - admitted_count[t] - overflow_evt[t] - truncated_evt[t] - fault_evt[t]
+        - void_evt[t];
+  endfunction
+
+  function automatic bit drained();
+    for (int t = 0; t < tc.tenants; t++) begin
+      if (unsettled(t) != 0 || release_due[t].size() != 0 || credit_due[t].size() != 0) return 0;
+    end
+    return beat_pos >= beats.size() && row_writes.size() == 0;
+  endfunction
+
+  // Check the totals once the feed has drained
+  function automatic void final_checks();
+    int subscribed;
+    int dropped;
+    for (int t = 0; t < NumTenants; t++) begin
+      dropped = overflow_evt[t] + truncated_evt[t] + fault_evt[t] + void_evt[t];
+      check(unsettled(t) == 0, $sformatf(
+            "tenant %0d: %0d subscribed, %0d admitted, %0d dropped",
+            t,
+            sub_evt[t],
+            admitted_count[t],
+            dropped
+            ));
+      if (t != fault_tenant) begin
+        check(sub_evt[t] == sub_model[t], $sformatf(
+              "tenant %0d: %0d subscriptions, %0d expected", t, sub_evt[t], sub_model[t]));
+      end
+      if (tc.no_overflow) begin
+        check(overflow_evt[t] == 0, $sformatf("tenant %0d: %0d overflow drops", t, overflow_evt[t]
+              ));
+      end
+      if (tc.no_overflow && tc.bad_pct == 0 && t != fault_tenant) begin
+        check(
+            truncated_evt[t] == truncated_model[t], $sformatf(
+            "tenant %0d: %0d truncated drops, %0d expected", t, truncated_evt[t], truncated_model[t]
+            ));
+      end
+      if (t != fault_tenant) begin
+        check(fault_evt[t] == 0, $sformatf("tenant %0d: fault drops without a fault", t));
+      end
+      check(rows_evt[t] == rows_expected[t] && compares_evt[t] == compares_expected[t], $sformatf(
+            "tenant %0d: %0d rows %0d compares counted, %0d %0d granted",
+            t,
+            rows_evt[t],
+            compares_evt[t],
+            rows_expected[t],
+            compares_expected[t]
+            ));
+      check(slot_busy[t] == '0 && !backlogged[t], $sformatf("tenant %0d busy after draining", t));
+      check(inflight[t] == 0, $sformatf("tenant %0d: %0d records not returned", t, inflight[t]));
+    end
+    if (tc.fault) begin
+      check(faults_seen == 1, $sformatf("%0d faults reported, 1 expected", faults_seen));
+    end
+    subscribed = 0;
+    foreach (sub_evt[t]) subscribed += sub_evt[t];
+    check(subscribed > 0, "no message subscribed");
+  endfunction
+
+  // Run one test
+  task automatic run_test(test_cfg_t cfg, ref int passed, ref int failed);
+    int quiet;
+    longint limit;
+    int total;
+    tc = cfg;
+    setup();
+    $display("test %s: seed %0d, %0d tenants, %0d messages in %0d cycles of feed", tc.name,
+             tc.seed, tc.tenants, msgs.size(), beats.size());
+    ing = '0;
+    release_ctx = '0;
+    score_ready = 1'b0;
+    host_claim = '0;
+    out_credit = '0;
+    row_wr = '0;
+    row_wr_ready = 1'b1;
+    for (int b = 0; b < NumBanks; b++) merge[b] = '0;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    cycle = 0;
+
+    // Load the row table before traffic
+    while (row_writes.size() != 0) begin
+      @(negedge clk);
+      row_wr = row_writes.pop_front();
+    end
+    @(negedge clk);
+    row_wr = '0;
+
+    quiet  = 0;
+    limit  = longint'(beats.size()) + longint'(DrainLimit);
+    if (tc.abort_at != 0) limit = longint'(tc.abort_at);
+    while (quiet < QuietCycles && cycle < limit) begin
+      @(negedge clk);
+      cycle++;
+      drive();
+      #1;
+      sample ();
+      if (beat_pos >= beats.size() && drained()) quiet++;
+      else quiet = 0;
+      if (cycle % 20000 == 0) begin
+        total = 0;
+        for (int t = 0; t < NumTenants; t++) total += admitted_count[t];
+        $display("  cycle %0d: %0d of %0d feed cycles, %0d admitted, %0d checks", cycle, beat_pos,
+                 beats.size(), total, checks);
+      end
+    end
+    if (tc.abort_at != 0) begin
+      $display("  reset in cycle %0d with %0d of %0d feed cycles sent", cycle, beat_pos,
+               beats.size());
+    end else begin
+      check(quiet >= QuietCycles, "did not drain");
+      final_checks();
+    end
+
+    total = 0;
+    for (int t = 0; t < tc.tenants; t++) begin
+      $display("  tenant %0d: %0d subscribed, %0d admitted, %s", t, sub_evt[t], admitted_count[t],
+               $sformatf("dropped %0d overflow %0d truncated %0d void %0d fault, %0d rows",
+                         overflow_evt[t], truncated_evt[t], void_evt[t], fault_evt[t],
+                         rows_evt[t]));
+    end
+    if (tc.commit) $display("  %0d commits", commits_done);
+    $display("  %0d beats with two starts, %0d with two ends, up to %0d records holding credit",
+             dual_starts, dual_dones, inflight_worst);
+    if (tc.latency) begin
+      $display("  latency checked on %0d messages, worst %0d cycles over the row count",
+               latency_checked, latency_worst);
+      check(latency_checked > 0, "no message qualified for the latency check");
+    end
+    if (errors == 0) begin
+      passed++;
+      $display("test %s: PASS (%0d checks, %0d cycles)", tc.name, checks, cycle);
+    end else begin
+      failed++;
+      $display("test %s: FAIL (%0d of %0d checks failed)", tc.name, errors, checks);
+    end
+  endtask
+
+  // Test list
+  function automatic test_cfg_t base_cfg(string name, int unsigned seed);
+    test_cfg_t c;
+    c.name = name;
+    c.seed = seed;
+    c.tenants = NumTenants;
+    c.frames = 40;
+    c.min_len = 8;
+    c.max_len = 64;
+    c.short_pct = 0;
+    c.min_payload = 16;
+    c.max_payload = 400;
+    c.max_offset = 24;
+    c.max_rows = 2;
+    c.exact_rows = 1'b0;
+    c.pool_fields = 6;
+    c.type_pct = 60;
+    c.bad_pct = 0;
+    c.gap_pct = 10;
+    c.frame_gap = 20;
+    c.ready_pct = 80;
+    c.release_max = 12;
+    c.credit_max = 8;
+    c.claim_pct = 0;
+    c.wheel = 1'b0;
+    c.fault = 1'b0;
+    c.commit = 1'b0;
+    c.no_overflow = 1'b0;
+    c.latency = 1'b0;
+    c.abort_at = 0;
+    return c;
+  endfunction
+
+  initial begin
+    test_cfg_t list[$];
+    test_cfg_t c;
+    int passed;
+    int failed;
+    passed = 0;
+    failed = 0;
+
+    c = base_cfg("one_tenant", 101);
+    c.tenants = 1;
+    c.max_len = 120;
+    c.max_rows = 3;
+    c.frame_gap = 60;
+    c.type_pct = 100;
+    c.no_overflow = 1'b1;
+    list.push_back(c);
+
+    c = base_cfg("one_tenant_deep", 102);
+    c.tenants = 1;
+    c.max_rows = 8;
+    c.min_len = 48;
+    c.max_len = 96;
+    c.frame_gap = 200;
+    c.type_pct = 100;
+    list.push_back(c);
+
+    c = base_cfg("back_to_back_ports", 103);
+    c.tenants = 1;
+    c.min_len = 8;
+    c.max_len = 24;
+    c.max_offset = 12;
+    c.max_rows = 6;
+    c.gap_pct = 0;
+    c.type_pct = 100;
+    c.release_max = 40;
+    list.push_back(c);
+
+    c = base_cfg("eight_tenants", 104);
+    c.frames = 60;
+    c.no_overflow = 1'b1;
+    c.frame_gap = 80;
+    list.push_back(c);
+
+    c = base_cfg("eight_tenants_wheel", 105);
+    c.frames = 60;
+    c.wheel = 1'b1;
+    c.claim_pct = 3;
+    list.push_back(c);
+
+    c = base_cfg("overload", 106);
+    c.tenants = 2;
+    c.max_rows = 8;
+    c.min_len = 8;
+    c.max_len = 16;
+    c.max_offset = 10;
+    c.gap_pct = 0;
+    c.frame_gap = 2;
+    c.type_pct = 100;
+    c.ready_pct = 30;
+    c.release_max = 60;
+    list.push_back(c);
+
+    c = base_cfg("truncation", 107);
+    c.max_offset = 90;
+    c.max_payload = 120;
+    c.frame_gap = 60;
+    c.no_overflow = 1'b1;
+    list.push_back(c);
+
+    c = base_cfg("bad_frames", 108);
+    c.bad_pct = 40;
+    c.frames = 60;
+    list.push_back(c);
+
+    c = base_cfg("fault", 109);
+    c.tenants = 4;
+    c.fault = 1'b1;
+    c.frames = 60;
+    c.type_pct = 100;
+    c.ready_pct = 30;
+    list.push_back(c);
+
+    c = base_cfg("commit", 110);
+    c.tenants = 4;
+    c.commit = 1'b1;
+    c.frames = 80;
+    c.max_rows = 4;
+    list.push_back(c);
+
+    c = base_cfg("latency", 112);
+    c.tenants = 1;
+    c.min_len = 20;
+    c.max_len = 120;
+    c.max_payload = 140;
+    c.max_offset = 14;
+    c.max_rows = 8;
+    c.frame_gap = 120;
+    c.type_pct = 100;
+    c.ready_pct = 100;
+    c.release_max = 4;
+    c.credit_max = 4;
+    c.no_overflow = 1'b1;
+    c.latency = 1'b1;
+    list.push_back(c);
+
+    c = base_cfg("line_rate", 115);
+    c.frames = 12;
+    c.min_len = 64;
+    c.max_len = 64;
+    c.min_payload = 1472;
+    c.max_payload = 1472;
+    c.max_offset = 56;
+    c.max_rows = 1;
+    c.exact_rows = 1'b1;
+    c.type_pct = 100;
+    c.gap_pct = 0;
+    c.frame_gap = 8;
+    c.ready_pct = 100;
+    c.release_max = 4;
+    c.credit_max = 4;
+    c.no_overflow = 1'b1;
+    list.push_back(c);
+
+    c = base_cfg("short_messages", 113);
+    c.tenants = 3;
+    c.min_len = 8;
+    c.max_len = 24;
+    c.short_pct = 20;
+    c.max_offset = 8;
+    c.max_rows = 2;
+    c.gap_pct = 5;
+    c.frame_gap = 6;
+    c.type_pct = 100;
+    list.push_back(c);
+
+    c = base_cfg("reset_under_traffic", 116);
+    c.ready_pct = 40;
+    c.abort_at = 900;
+    list.push_back(c);
+
+    c = base_cfg("after_reset", 117);
+    c.frames = 30;
+    list.push_back(c);
+
+    c = base_cfg("output_credit", 114);
+    c.tenants = 2;
+    c.max_rows = 1;
+    c.ready_pct = 100;
+    c.release_max = 4;
+    c.credit_max = 400;
+    list.push_back(c);
+
+    c = base_cfg("slow_scoring", 111);
+    c.ready_pct = 10;
+    c.release_max = 80;
+    c.credit_max = 60;
+    c.claim_pct = 5;
+    list.push_back(c);
+
+    foreach (list[i]) run_test(list[i], passed, failed);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,10 @@
+rtl/sched/ud_sched_pulse.sv
+rtl/sched/ud_sched_oldest.sv
+rtl/sched/ud_sched_rowtab.sv
+rtl/sched/ud_sched_rows.sv
+rtl/sched/ud_sched_issue.sv
+rtl/sched/ud_sched_queue.sv
+rtl/sched/ud_sched_tenant.sv
+rtl/sched/ud_sched_admit.sv
+rtl/sched/ud_sched_bank.sv
+rtl/sched/ud_sched.sv

@@ -1,0 +1,313 @@
+// Feature-vector queue of one tenant
+
+module ud_sched_queue
+  import ud_pkg::*;
+#(
+    parameter int unsigned TagW  = 4,
+    parameter int unsigned DropW = $clog2(QueueDepth + 3)
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  ud_msg_t   [          1:0]                lane_i,
+    input  ud_frame_t                                frame_i,
+    input  logic      [          1:0]                reserve_i,
+    input  logic                                     slot_i,
+    input  logic      [          1:0][NumFields-1:0] features_i,
+    input  logic                                     flush_i,
+    input  logic                                     pop_i,
+    output logic                                     head_valid_o,
+    output logic                                     head_arrived_o,
+    output logic                                     head_slot_o,
+    output logic      [     SeqW-1:0]                head_seq_o,
+    output logic      [FrameTagW-1:0]                head_frame_tag_o,
+    output logic      [   MsgNoW-1:0]                head_msg_no_o,
+    output ud_fvec_t                                 rdata_o,
+    output logic                                     live_o,
+    output logic      [          1:0]                slot_busy_o,
+    output logic      [    DropW-1:0]                drop_overflow_o,
+    output logic      [    DropW-1:0]                drop_truncated_o,
+    output logic      [    DropW-1:0]                drop_void_o,
+    output logic      [    DropW-1:0]                drop_fault_o
+);
+
+  localparam int unsigned HalfDepth = QueueDepth / 2;
+  localparam int unsigned HalfW = QueueW - 1;
+  localparam int unsigned VecW = $bits(ud_fvec_t);
+
+  // Entry state
+  logic [QueueDepth-1:0] valid_q, valid_d;
+  logic [QueueDepth-1:0] dropped_q, dropped_d;
+  logic [QueueDepth-1:0] arrived_q, arrived_d;
+  logic [QueueDepth-1:0] slot_q, slot_d;
+  logic [QueueDepth-1:0][SeqW-1:0] seq_q, seq_d;
+  logic [QueueDepth-1:0][FrameTagW-1:0] frame_tag_q, frame_tag_d;
+  logic [QueueDepth-1:0][MsgNoW-1:0] msg_no_q, msg_no_d;
+  logic [QueueW-1:0] head_q, head_d;
+  logic [QueueW-1:0] tail_q, tail_d;
+  logic [QueueW:0] count_q, count_d;
+
+  // Per-cycle moves
+  logic                                  skip;
+  logic                                  first_pop;
+  logic [           1:0]                 reserve_count;
+  logic [    QueueW+1:0]                 room;
+  logic [           1:0]                 extra;
+  logic [           1:0]                 pop_count;
+  logic [QueueDepth-1:0]                 popped;
+  logic [QueueDepth-1:0]                 overflowed;
+  logic [           1:0][    QueueW-1:0] reserve_index;
+  logic [           1:0]                 lane_done;
+  logic [           1:0][QueueDepth-1:0] done_hit;
+  logic [           1:0]                 lane_write;
+  logic [           1:0][    QueueW-1:0] lane_index;
+  logic                                  bad_frame;
+  logic [QueueDepth-1:0]                 reserved_new;
+  logic [QueueDepth-1:0]                 reserved_valid;
+  logic [QueueDepth-1:0]                 reserved_dropped;
+  logic [           1:0]                 lane_truncated;
+  logic [QueueDepth-1:0]                 closed_dropped;
+  logic [QueueDepth-1:0]                 voided;
+  logic [QueueDepth-1:0]                 flushed;
+
+  // RAM ports
+  logic [           1:0]                 ram_we;
+  logic [           1:0][     HalfW-1:0] ram_waddr;
+  logic [           1:0][      VecW-1:0] ram_wdata;
+  logic [           1:0]                 ram_re;
+  logic [           1:0][      VecW-1:0] ram_rdata;
+  logic                                  read_bank_q;
+
+  assign bad_frame = frame_i.valid && frame_i.bad;
+
+  // Pop a dropped head on its own, or the head being bound
+  assign skip = valid_q[head_q] && dropped_q[head_q];
+  assign first_pop = skip || pop_i;
+  assign reserve_count = 2'(reserve_i[0]) + 2'(reserve_i[1]);
+  assign room = (QueueW + 2)'(count_q) - (QueueW + 2)'(first_pop) + (QueueW + 2)'(reserve_count);
+  assign extra = (room > (QueueW + 2)'(QueueDepth)) ? 2'(room - (QueueW + 2)'(QueueDepth)) : 2'd0;
+  assign pop_count = 2'(first_pop) + extra;
+
+  assign reserve_index[0] = tail_q;
+  assign reserve_index[1] = tail_q + QueueW'(reserve_i[0]);
+
+  always_comb begin
+    reserved_new = '0;
+    for (int l = 0; l < 2; l++) begin
+      if (reserve_i[l]) begin
+        reserved_new[reserve_index[l]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    popped     = '0;
+    overflowed = '0;
+    for (int i = 0; i < 3; i++) begin
+      if (2'(i) < pop_count) begin
+        popped[head_q+QueueW'(i)] = 1'b1;
+        if (i >= int'(first_pop)) begin
+          overflowed[head_q+QueueW'(i)] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Find the entry that each lane ends. A head taken by a context this cycle is left to the
+  // context, and entries dropped for overflow have always arrived.
+  for (genvar l = 0; l < 2; l++) begin : g_lane
+    assign lane_done[l] = lane_i[l].valid && lane_i[l].done;
+
+    for (genvar e = 0; e < QueueDepth; e++) begin : g_entry
+      assign done_hit[l][e] = lane_done[l] && (reserve_i[l]
+          ? (reserve_index[l] == QueueW'(e))
+          : (valid_q[e] && !(pop_i && (head_q == QueueW'(e))) && !arrived_q[e]
+             && (seq_q[e][TagW-1:0] == lane_i[l].seq[TagW-1:0])));
+    end
+  end
+
+  // Reserve tail entries
+  always_comb begin
+    reserved_valid   = valid_q & ~popped;
+    reserved_dropped = dropped_q;
+    slot_d           = slot_q;
+    seq_d            = seq_q;
+    frame_tag_d      = frame_tag_q;
+    msg_no_d         = msg_no_q;
+    for (int l = 0; l < 2; l++) begin
+      if (reserve_i[l]) begin
+        reserved_valid[reserve_index[l]]   = 1'b1;
+        reserved_dropped[reserve_index[l]] = 1'b0;
+        slot_d[reserve_index[l]]           = slot_i;
+        seq_d[reserve_index[l]]            = lane_i[l].seq;
+        frame_tag_d[reserve_index[l]]      = lane_i[l].frame_tag;
+        msg_no_d[reserve_index[l]]         = lane_i[l].msg_no;
+      end
+    end
+  end
+
+  // Close messages and drop those missing a referenced field
+  for (genvar l = 0; l < 2; l++) begin : g_close
+    logic hit;
+    logic hit_dropped;
+    logic hit_slot;
+
+    assign hit = |done_hit[l];
+    assign hit_dropped = |(done_hit[l] & reserved_dropped);
+    assign hit_slot = |(done_hit[l] & slot_d);
+    assign lane_truncated[l] = hit && !hit_dropped
+        && ((lane_i[l].absent & features_i[hit_slot]) != '0);
+    assign lane_write[l] = hit && !hit_dropped && !lane_truncated[l];
+
+    always_comb begin
+      lane_index[l] = '0;
+      for (int e = 0; e < QueueDepth; e++) begin
+        if (done_hit[l][e]) begin
+          lane_index[l] = lane_index[l] | QueueW'(e);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    closed_dropped = reserved_dropped;
+    for (int l = 0; l < 2; l++) begin
+      if (lane_truncated[l]) begin
+        closed_dropped = closed_dropped | done_hit[l];
+      end
+    end
+  end
+
+  // Drop messages of a bad frame, then everything of a faulted tenant
+  for (genvar e = 0; e < QueueDepth; e++) begin : g_void
+    assign voided[e] = bad_frame && reserved_valid[e] && !closed_dropped[e]
+        && (frame_tag_d[e] == frame_i.frame_tag);
+  end
+
+  assign flushed = flush_i ? reserved_valid & ~closed_dropped & ~voided : '0;
+
+  assign valid_d = reserved_valid;
+  assign dropped_d = closed_dropped | voided | flushed;
+  assign arrived_d = (arrived_q & ~reserved_new) | done_hit[0] | done_hit[1];
+
+  // Count the drops of this cycle
+  assign drop_overflow_o = DropW'($countones(overflowed & ~dropped_q));
+  assign drop_truncated_o = DropW'(lane_truncated[0]) + DropW'(lane_truncated[1]);
+  assign drop_void_o = DropW'($countones(voided));
+  assign drop_fault_o = DropW'($countones(flushed));
+
+  assign head_d = head_q + QueueW'(pop_count);
+  assign tail_d = tail_q + QueueW'(reserve_count);
+  assign count_d = count_q - (QueueW + 1)'(pop_count) + (QueueW + 1)'(reserve_count);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q     <= '0;
+      dropped_q   <= '0;
+      arrived_q   <= '0;
+      head_q      <= '0;
+      tail_q      <= '0;
+      count_q     <= '0;
+      read_bank_q <= 1'b0;
+    end else begin
+      valid_q   <= valid_d;
+      dropped_q <= dropped_d;
+      arrived_q <= arrived_d;
+      head_q    <= head_d;
+      tail_q    <= tail_d;
+      count_q   <= count_d;
+      if (pop_i) begin
+        read_bank_q <= head_q[0];
+      end
+    end
+  end
+
+  // Message identity is qualified by the valid bits
+  always_ff @(posedge clk_i) begin
+    slot_q      <= slot_d;
+    seq_q       <= seq_d;
+    frame_tag_q <= frame_tag_d;
+    msg_no_q    <= msg_no_d;
+  end
+
+  // Store vectors in two RAMs by entry parity, because the two lanes can end two queued messages
+  // in one cycle and those always sit in neighbouring entries.
+  always_comb begin
+    ram_we    = '0;
+    ram_waddr = '0;
+    ram_wdata = '0;
+    for (int l = 0; l < 2; l++) begin
+      if (lane_write[l]) begin
+        ram_we[lane_index[l][0]]    = 1'b1;
+        ram_waddr[lane_index[l][0]] = lane_index[l][QueueW-1:1];
+        ram_wdata[lane_index[l][0]] = lane_i[l].vec;
+      end
+    end
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_ram
+    assign ram_re[h] = pop_i && arrived_q[head_q] && (head_q[0] == 1'(h));
+
+    ud_ram_1r1w #(
+        .Depth(HalfDepth),
+        .Width(VecW)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .we_i   (ram_we[h]),
+        .waddr_i(ram_waddr[h]),
+        .wdata_i(ram_wdata[h]),
+        .re_i   (ram_re[h]),
+        .raddr_i(head_q[QueueW-1:1]),
+        .rdata_o(ram_rdata[h])
+    );
+  end
+
+  assign rdata_o          = ram_rdata[read_bank_q];
+
+  // Head and occupancy
+  assign head_valid_o     = valid_q[head_q] && !dropped_q[head_q];
+  assign head_arrived_o   = arrived_q[head_q];
+  assign head_slot_o      = slot_q[head_q];
+  assign head_seq_o       = seq_q[head_q];
+  assign head_frame_tag_o = frame_tag_q[head_q];
+  assign head_msg_no_o    = msg_no_q[head_q];
+  assign live_o           = |(valid_q & ~dropped_q);
+  assign slot_busy_o[0]   = |(valid_q & ~dropped_q & ~slot_q);
+  assign slot_busy_o[1]   = |(valid_q & ~dropped_q & slot_q);
+
+`ifndef SYNTHESIS
+  // Checks
+
+  // Lint counts the reset in disable iff as a synchronous use of it.
+  // verilator lint_off SYNCASYNCNET
+  a_depth :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (count_q <= (QueueW + 1)'(QueueDepth)) && ($countones(
+      valid_q
+  ) == int'(count_q)))
+  else $error("ud_sched_queue: occupancy %0d out of step", count_q);
+
+  a_pop_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o)
+  else $error("ud_sched_queue: pop of an empty or dropped head");
+
+  a_write_parity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (lane_write == 2'b11) |-> (lane_index[0][0] != lane_index[1][0]))
+  else $error("ud_sched_queue: two vector writes into one RAM");
+
+  a_overflow_arrived :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (overflowed & ~arrived_q & ~dropped_q) == '0)
+  else $error("ud_sched_queue: overflow dropped a message still arriving");
+
+  a_one_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      done_hit[0]
+  ) && $onehot0(
+      done_hit[1]
+  ))
+  else $error("ud_sched_queue: message end matches two entries");
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
