@@ -96,6 +96,14 @@ lane picks its field, and the compare result is registered. In cycle
 ``merge_o[b]`` presents them combinationally. The leaf vectors and the
 scheduler's row-done counters take the merge at the end of cycle *g+2*.
 
+Each bank has its own arbiter, ``ud_sched_bank``. It reads the current
+wheel slot and grants the slot's owner when that tenant is not backlogged
+and has a ready row, and otherwise runs deficit round robin among the
+backlogged tenants. The plan's banked tokens were dropped, because with
+them two tenants inside their shares could meet at the start of a burst
+and delay each other by up to seven cycles. Without them a tenant inside
+its share sees the same grant cycles whatever the others do.
+
 Each tenant offers two operand vectors, ports 0 and 1. When a tenant's
 issuing context changes, the new context takes the other port. The
 scheduler holds the switch while a grant on that port is less than two
@@ -124,7 +132,8 @@ after the last merge. The oldest finished context of a tenant is offered
 first, and only while the tenant has output-queue credit. The score unit
 takes it at the end of a cycle with ``score_ready_o`` high.
 
-``ud_score`` presents ``exit_req_o[b][h]`` from its registers, and
+``ud_score`` presents ``exit_req_o[b][h]`` from its registers, only for
+trees whose slot parity is *h*, and
 ``ud_leafvec`` answers on ``exit_rsp_i[b][h]`` in the next cycle with the
 lowest set bit of that vector. Slot 63 of a leaf vector is never cleared,
 because no node has it in its left subtree, so a vector is never zero.

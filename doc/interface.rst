@@ -689,6 +689,38 @@ Some writes are refused with ``pslverr`` high and have no effect:
   or while a descriptor that is active, pending or in flight subscribes to
   type *y*.
 
+Faults
+~~~~~~
+
+A fault stops the offending tenant alone. Its work in flight and its
+later messages are dropped and counted in ``DROP_FAULT`` until the host
+clears ``FAULT``. The first fault's cause and address are latched:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Meaning
+     - ``FAULT_ADDR``
+   * - 1
+     - A granted row lies outside the tenant's row range
+     - 32·\ *b* + *r* of bank *b*, row *r*
+   * - 2
+     - A row header names a tree slot outside the tenant's slot range
+     - 32·\ *b* + *r*
+   * - 3
+     - A leaf address lies outside the tenant's leaf range or past word
+       511
+     - Bits 13:11 bank, bit 10 sub-bank, bits 9:0 the computed word
+   * - 4
+     - A node or a row of the model uses a field outside the model's
+       ``feature_mask``
+     - 32·\ *b* + *r*
+
+A row's feature mask is checked when the row becomes the next row of its
+bank, before it waits for its fields, so a row that can never become
+ready still faults.
+
 Writing 1 to ``FAULT`` bit 31 clears the cause and ``FAULT_ADDR`` too. A
 fault that arrives in the cycle of the clear is latched. When several
 faults of one tenant arrive in one cycle, the one from the lowest source

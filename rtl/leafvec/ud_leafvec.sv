@@ -67,7 +67,8 @@ module ud_leafvec
       logic                 exit_found;
       logic [    LeafW-1:0] exit_leaf;
 
-      assign exit_vec = vec_q[b][exit_req_i[b][h].slot][exit_req_i[b][h].ctx];
+      // Sub-bank h only serves trees of slot parity h, so the mux covers half the slots.
+      assign exit_vec = vec_q[b][{exit_req_i[b][h].slot[SlotW-1:1], 1'(h)}][exit_req_i[b][h].ctx];
 
       ud_leafvec_lowest #(
           .Width(NumLeaves)
@@ -137,6 +138,16 @@ module ud_leafvec
   a_alloc_merge_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !collision)
   else $error("ud_leafvec: allocation and merge hit one vector in the same cycle");
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_check_bank
+    for (genvar h = 0; h < NumSubBanks; h++) begin : g_check_sub
+      a_exit_parity :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          exit_req_i[b][h].valid |-> (32'(exit_req_i[b][h].slot[0]) == h))
+      else
+        $error("ud_leafvec: exit request of bank %0d sub-bank %0d has the wrong slot parity", b, h);
+    end
+  end
 
   a_last_slot_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !last_slot_cleared)
