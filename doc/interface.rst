@@ -687,7 +687,8 @@ Some writes are refused with ``pslverr`` high and have no effect:
   pending commit, or has messages in flight;
 * a write to ``FIELD[y][f]`` while a message of type *y* is being parsed,
   or while a descriptor that is active, pending or in flight subscribes to
-  type *y*.
+  type *y*;
+* an APB access whose setup phase fell in reset.
 
 Faults
 ~~~~~~
@@ -724,8 +725,7 @@ ready still faults.
 Writing 1 to ``FAULT`` bit 31 clears the cause and ``FAULT_ADDR`` too. A
 fault that arrives in the cycle of the clear is latched. When several
 faults of one tenant arrive in one cycle, the one from the lowest source
-wins. ``irq`` follows ``IRQ_STATUS & IRQ_MASK`` one cycle later. An APB
-access phase whose setup phase fell in reset completes with ``pslverr``.
+wins. ``irq`` follows ``IRQ_STATUS & IRQ_MASK`` one cycle later.
 
 Commit
 ~~~~~~
