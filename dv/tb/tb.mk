@@ -1,0 +1,53 @@
+# Top-level testbench build and tests
+
+BUILD ?= build/tb
+VERILATOR ?= verilator
+
+TOP_DIR := $(BUILD)/top
+TOP_BIN := $(TOP_DIR)/Vud_tb_top
+LOG_DIR := $(BUILD)/logs
+
+TOP_SOURCES := $(shell find rtl dv/ref dv/tb -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
+
+# Low C++ optimization, because the full-size design takes a quarter of an hour at the default
+TOP_FLAGS := --binary --timing --assert -j 2 --timescale 1ps/1ps --x-initial unique \
+  --x-assign unique --top-module ud_tb_top -Wno-fatal -Wno-lint -Wno-style \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
+# Extra run-time options, for example +verilator+error+limit+100 to run past assertions
+TOP_PLUSARGS ?=
+
+# Test name and seed; a third field "onnx" also writes the independent-check file
+TOP_TESTS := smoke:1 fields:1 ties:1 depth:1 dr1_back_to_back:1 random_line_rate:1 \
+  random_line_rate:2:onnx latency:1 reset:1 truncated:1 bad_frame:1 \
+  commit_reject:1 commit_race:1 throughput:1
+
+.PHONY: build-top test-top
+
+build-top: $(TOP_BIN)
+
+$(TOP_BIN): $(TOP_SOURCES)
+	@mkdir -p $(TOP_DIR)
+	$(VERILATOR) $(TOP_FLAGS) -f rtl/ud.f -f dv/ref/ref.f -f dv/tb/tb.f \
+	  --Mdir $(TOP_DIR) -o Vud_tb_top > $(TOP_DIR)/build.log 2>&1 || \
+	  { tail -40 $(TOP_DIR)/build.log; exit 1; }
+	@echo "built $@"
+
+test-top: build-top
+	@mkdir -p $(LOG_DIR); pass=0; fail=0; failed=""; \
+	for entry in $(TOP_TESTS); do \
+	  name=$${entry%%:*}; rest=$${entry#*:}; seed=$${rest%%:*}; extra=""; \
+	  case $$entry in *:onnx) extra="+ONNX_DUMP=$(BUILD)/onnx_check.txt";; esac; \
+	  log=$(LOG_DIR)/$$name-$$seed.log; \
+	  echo "running $$name seed $$seed $$extra"; \
+	  if $(TOP_BIN) +TEST=$$name +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+	       $$extra $(TOP_PLUSARGS) > $$log 2>&1 && grep -q "^TEST $$name PASSED" $$log && \
+	     ! grep -q "%Error" $$log; then \
+	    pass=$$((pass + 1)); echo "  passed"; \
+	  else \
+	    fail=$$((fail + 1)); failed="$$failed $$name:$$seed"; \
+	    echo "  FAILED, log $$log"; grep -m 5 -E "ERROR|%Error|watchdog" $$log | sed 's/^/    /'; \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	if [ $$fail -ne 0 ]; then echo "failing:$$failed"; exit 1; fi
