@@ -293,8 +293,11 @@ module ud_egress
   assign tvalid_o = out_valid_q;
   assign tdata_o  = out_data_q;
   assign tuser_o  = out_user_q;
-  assign tdest_o  = DecDestW'(out_tenant_q);
-  assign tlast_o  = 1'b1;
+  always_comb begin
+    tdest_o              = '0;
+    tdest_o[TenantW-1:0] = out_tenant_q;
+  end
+  assign tlast_o = 1'b1;
 
   // ---------------------------------------------------------------------------
   // Credits and counters

@@ -73,7 +73,7 @@ module ud_ingress_field
     key_o   = '0;
     known_o = '0;
     if (valid_i && big_endian_i && fits && (arrived_o != '0)) begin
-      known_o = KnownW'(pad) + KnownW'(arrived_o);
+      known_o = KnownW'(pad) + arrived_o;
       for (int t = 0; t < FieldBytes; t++) begin
         if (t < int'(pad)) begin
           key_o[KeyW-1-8*t-:8] = extension;

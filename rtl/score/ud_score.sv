@@ -396,6 +396,7 @@ module ud_score
       job_done_q    <= job_done_d;
       job_pending_q <= job_pending_d;
       for (int j = 0; j < NumJobs; j++) begin
+        older_q[j][j] <= 1'b0;
         if (clear[j]) begin
           job_valid_q[j]  <= 1'b1;
           job_urgent_q[j] <= score_req_i.urgent;

@@ -1,0 +1,111 @@
+# Uppsala-DTE build and checks
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD ?= build
+TOP ?= ud_top
+RTL_F ?= rtl/ud.f
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+VENV ?= $(BUILD)/venv
+JOBS ?= $(shell n=$$(nproc); echo $$(( n < 6 ? n : 6 )))
+TEST_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? 1 : n / 2 < 5 ? n / 2 : 5 )))
+
+# Compile Verilator models through ccache where it is installed
+OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+export OBJCACHE
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(abspath $(BUILD))
+export CCACHE_NOHASHDIR := 1
+
+# Test fragments as file:target, the longest first because they run in
+# parallel. An expected fragment that is missing fails the run. A fragment
+# found under dv/unit runs even before it is listed.
+FRAGMENTS_EXPECTED := \
+  dv/tb/tb.mk:test-top \
+  dv/unit/sched/sched.mk:test-sched \
+  dv/unit/ingress/ingress.mk:test-ingress \
+  dv/unit/regs/regs.mk:test-regs \
+  dv/ref/ref.mk:test-ref
+FRAGMENTS_FOUND := $(foreach mk,$(wildcard dv/unit/*/*.mk),$(mk):test-$(basename $(notdir $(mk))))
+FRAGMENTS := $(FRAGMENTS_EXPECTED) $(filter-out $(FRAGMENTS_EXPECTED),$(FRAGMENTS_FOUND))
+KNOWN_ISSUES := dv/known_issues.txt
+
+# The top-level test list entry that writes the independent-check file
+ONNX_TEST ?= random_line_rate:2:onnx
+ONNX_FILE := $(BUILD)/onnx_check.txt
+
+MUTANT_TIMEOUT ?= 900
+
+.PHONY: help lint test elab onnx-check onnx-run mutants mutants-draw mutants-add venv clean
+
+help:
+	@echo "Targets, run from the repository root (output under BUILD=$(BUILD)):"
+	@echo "  make lint          Verilator -Wall and slang on the shipped and reduced builds"
+	@echo "  make test          unit, model and top-level tests, then the onnxruntime check"
+	@echo "  make elab          Yosys (read_slang) elaboration: latches, loops, undriven and multiple drivers"
+	@echo "  make onnx-check    top-level random test with +ONNX_DUMP, then dv/onnx/onnx_check.py"
+	@echo "  make mutants       the mutant table dv/mutants/mutants.tsv, enabled units only"
+	@echo "  make mutants-draw  draw the 30 mutants once (refuses when the table has rows)"
+	@echo "  make mutants-add COUNT=n  append n newly drawn rows to the table"
+	@echo "  make venv          Python environment with onnx and onnxruntime in $(VENV)"
+	@echo "  make clean         remove $(BUILD)"
+	@echo "Expected test fragments: $(FRAGMENTS_EXPECTED)"
+	@echo "Known failing tests: $(KNOWN_ISSUES)"
+
+# Lint
+lint:
+	@bash scripts/lint.sh "$(BUILD)/lint" "$(TOP)" "$(RTL_F)"
+
+# Tests
+test:
+	@mkdir -p $(BUILD)/test
+	@MAKE="$(MAKE)" $(PYTHON) scripts/run_tests.py --build "$(BUILD)" \
+	  --known $(KNOWN_ISSUES) --jobs $(TEST_JOBS) $(FRAGMENTS) onnx-check
+
+# Elaboration
+elab:
+	@bash scripts/elab.sh "$(BUILD)/elab" "$(TOP)" "$(RTL_F)"
+
+# Independent check. With ONNX_REUSE=1 the file that test-top wrote in the
+# same run is used as it is.
+onnx-check:
+	@if [ "$${ONNX_REUSE:-0}" = 1 ] && [ -s $(ONNX_FILE) ]; then \
+	  echo "onnx-check: using $(ONNX_FILE) written by test-top in this run"; \
+	else \
+	  $(MAKE) --no-print-directory onnx-run; \
+	fi
+	@test -x $(VENV)/bin/python || { echo "onnx-check: no $(VENV), run make venv"; exit 1; }
+	@$(VENV)/bin/python dv/onnx/onnx_check.py $(ONNX_FILE)
+
+onnx-run:
+	@echo "onnx-check: running $(ONNX_TEST) with +ONNX_DUMP"
+	@rm -f $(ONNX_FILE)
+	@$(MAKE) --no-print-directory -f dv/tb/tb.mk test-top BUILD=$(BUILD) TOP_TESTS=$(ONNX_TEST)
+	@test -s $(ONNX_FILE) || { echo "onnx-check: $(ONNX_FILE) was not written"; exit 1; }
+
+venv:
+	@echo "venv: creating $(VENV) with onnx, onnxruntime and numpy"
+	@$(PYTHON) -m venv $(VENV)
+	@$(VENV)/bin/python -m pip install --quiet --disable-pip-version-check onnx onnxruntime numpy
+	@$(VENV)/bin/python -c "import onnx, onnxruntime, numpy; \
+	  print('venv: onnx', onnx.__version__, 'onnxruntime', onnxruntime.__version__)"
+
+# Mutation testing
+mutants:
+	@MAKE="$(MAKE)" $(PYTHON) scripts/mutants_run.py --build "$(BUILD)/mutants" \
+	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
+
+mutants-draw:
+	@$(PYTHON) scripts/mutants_draw.py --build "$(BUILD)/mutants-draw" --count 30
+
+mutants-add:
+	@test -n "$(COUNT)" || { echo "mutants-add: give COUNT=n"; exit 1; }
+	@$(PYTHON) scripts/mutants_draw.py --build "$(BUILD)/mutants-draw" --count $(COUNT) --add
+
+clean:
+	rm -rf $(BUILD)
