@@ -26,6 +26,8 @@ localparam int unsigned TenWeight = 32'h020;
 localparam int unsigned TenOutWeight = 32'h024;
 localparam int unsigned TenBucketRate = 32'h028;
 localparam int unsigned TenBucketDepth = 32'h02C;
+localparam int unsigned TenFault = 32'h040;
+localparam int unsigned TenFaultAddr = 32'h044;
 localparam int unsigned TenSubscribed = 32'h080;
 localparam int unsigned TenDecisions = 32'h084;
 localparam int unsigned TenCancels = 32'h088;
@@ -33,6 +35,8 @@ localparam int unsigned TenDropOverflow = 32'h08C;
 localparam int unsigned TenDropTruncated = 32'h090;
 localparam int unsigned TenDropFault = 32'h094;
 localparam int unsigned TenDropVoid = 32'h098;
+localparam int unsigned TenRows = 32'h09C;
+localparam int unsigned TenCompares = 32'h0A0;
 localparam int unsigned TenDescBase = 32'h100;
 
 // Descriptor slot

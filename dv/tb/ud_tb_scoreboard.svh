@@ -24,9 +24,13 @@ class ud_tb_scoreboard;
   longint unsigned latency_sum[NumTenants];
   longint unsigned latency_count[NumTenants];
 
-  // Overflow drops are legal past the throughput target
+  // Overflow drops are legal past the throughput target, for all or for single tenants
   bit allow_overflow;
+  bit overflow_ok[NumTenants];
   bit print_latency;
+
+  // Every record seen, per tenant, until the test clears it
+  ud_tb_rec history[NumTenants][$];
 
   function new(ud_tb_log log, ud_tb_feed feed);
     this.log  = log;
@@ -59,6 +63,10 @@ class ud_tb_scoreboard;
       voided[t] = 0;
       dropped[t] = 0;
     end
+  endfunction
+
+  function bit may_drop(int tenant);
+    return allow_overflow || overflow_ok[tenant];
   endfunction
 
   function int outstanding();
@@ -94,6 +102,7 @@ class ud_tb_scoreboard;
       return;
     end
     latency = got.first_cycle - frame.beat_cycle[beat];
+    got.latency = longint'(latency);
     if (print_latency)
       log.info($sformatf(
                "latency %0d: seq %0d of frame %0d, last referenced byte %0d",
@@ -111,6 +120,7 @@ class ud_tb_scoreboard;
     int tenant = got.tdest;
     bit [23:0] seq = got.tdata[63:40];
 
+    history[tenant].push_back(got);
     if (got.tlast !== 1'b1) log.error($sformatf("scoreboard: tlast low on %s", got.image()));
     if (!got.tuser[3]) decisions[tenant]++;
 
@@ -177,16 +187,17 @@ class ud_tb_scoreboard;
 
   // Count decisions that can no longer come as drops, once traffic has drained
   function void settle();
-    foreach (expected[t])
-    while (expected[t].size() != 0 && (expected[t][0].frame_bad || allow_overflow))
-    skip(t, expected[t].pop_front());
+    foreach (expected[t]) begin
+      while (expected[t].size() != 0 &&
+             (expected[t][0].frame_bad || may_drop(t))) skip(t, expected[t].pop_front());
+    end
   endfunction
 
   // An expected decision that did not come may only be a counted drop
   function void skip(int tenant, ud_tb_exp item);
     if (item.frame_bad) begin
       voided[tenant]++;
-    end else if (allow_overflow) begin
+    end else if (may_drop(tenant)) begin
       dropped[tenant]++;
     end else begin
       log.error($sformatf("scoreboard: record missing: %s", exp_image(item.rec)));

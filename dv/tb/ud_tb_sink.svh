@@ -25,6 +25,7 @@ class ud_tb_rec;
   bit [DecDestW-1:0] tdest;
   bit tlast;
   longint unsigned first_cycle;
+  longint latency = -1;
 
   function string image();
     return record_image(tdest, tdata, tuser);

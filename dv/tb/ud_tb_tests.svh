@@ -33,6 +33,10 @@ class ud_tb_tests;
       "commit_reject": test_commit_reject();
       "commit_race": test_commit_race();
       "throughput": test_throughput();
+      "isolation_burst": test_isolation_burst();
+      "fault_feature": test_fault_feature();
+      "truncated_reuse": test_truncated_reuse();
+      "fault_partition": test_fault_partition();
       default: env.log.error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -501,7 +505,7 @@ class ud_tb_tests;
     for (int y = 0; y < NumTypes; y++) if (model.type_mask[y]) types.push_back(y);
 
     // Mostly subscribed types, long enough for every referenced field
-    for (int n = 0; n < 2100; n++) begin
+    for (int n = 0; n < 2450; n++) begin
       int msg_type;
       int shortest = 64;
       if (rng.chance(85)) msg_type = types[rng.range(0, 32'(types.size()-1))];
@@ -1058,4 +1062,6 @@ class ud_tb_tests;
     finish_traffic('{t});
     env.board.report_latency(1'b0);
   endtask
+
+  `include "ud_tb_tests_sharing.svh"
 endclass
