@@ -27,7 +27,8 @@ First review
      - Data corruption
      - Every grant carries its context and operand port. Each tenant
        offers two operand vectors, and merge and completion use the
-       context tag.
+       context tag. A bank moves on to the next context as soon as the
+       current one has no rows left in that bank.
      - ``dr1_back_to_back`` (top level), ``test-sched``
    * - DR-2
      - A later message binds to a freed context while an earlier one is
@@ -95,7 +96,8 @@ First review
      - Isolation breach
      - Tenants that are not backlogged go first at every shared stage.
        Host writes take only idle cycles.
-     - Not written yet
+     - ``isolation_burst`` (saturating tenants). Host load during the
+       run not written yet.
    * - DR-11
      - With one cycle budgeted for grants, eight rows waiting in one bank
        take the decision to 27 cycles.
@@ -108,7 +110,9 @@ First review
      - A prefix pass spends the token that the full pass needs, adding up
        to seven cycles.
      - Latency target missed
-     - A prefix pass never costs the full pass its grant.
+     - A prefix pass is made only in the owner's own wheel slot and
+       never costs the full pass its grant. Prefix passes are not built
+       yet.
      - Not written yet
 
 Second review
@@ -130,8 +134,10 @@ Second review
        fields.
      - Data corruption
      - Fixed. A tenant holds its next issuing-context switch while a
-       grant on the port it would reuse is less than two cycles old.
-     - ``test-sched`` (port check)
+       grant on the port it would reuse is less than two cycles old. An
+       assertion in the scheduler checks in every run that a granted row
+       reads its own context's vector.
+     - ``test-sched``, and the port assertion in every top-level test
    * - R2-2
      - A message dropped as truncated frees its context while its rows
        are still in the bank pipeline. The next message takes the
@@ -139,7 +145,7 @@ Second review
      - Data corruption
      - Fixed. A dropped context stays allocated until every granted row
        has merged.
-     - ``test-sched``, ``truncated``
+     - ``truncated_reuse``, ``test-sched``
    * - R2-3
      - A tenant owns 8 of 32 wheel slots and has eight rows in one bank
        waiting on the last beat. With at most two banked tokens the
@@ -158,7 +164,7 @@ Second review
        slots, with no banked tokens, so its timing does not depend on any
        other tenant. Slots whose owner has no ready row go to backlogged
        tenants by deficit round robin.
-     - Not written yet
+     - ``isolation_burst``
    * - R2-5
      - A row references a field outside the model's feature mask. The
        row never becomes ready, the message is never dropped, and the
@@ -167,4 +173,4 @@ Second review
      - Fixed. The head row's feature mask is checked against the model's
        feature mask before the row waits, and a mismatch faults the
        tenant.
-     - ``test-sched``. Top-level test not written yet.
+     - ``fault_feature``, ``test-sched``
