@@ -13,6 +13,55 @@ module ud_ram_1r1w #(
     output logic [        Width-1:0] rdata_o
 );
 
+`ifdef SYNTHESIS
+`ifdef UD_RAM_MACROS
+  // Map to ASAP7 fakeregfile columns
+  // The macros are taken only with UD_RAM_MACROS, because plain -D SYNTHESIS
+  // elaboration has no Liberty cells to resolve them. A read of the address
+  // written in the same cycle follows the macro model.
+  if (Depth <= 32) begin : g_macro
+    localparam int unsigned Columns = (Width + 45) / 46;
+    logic [Columns*46-1:0] wdata_pad;
+    logic [Columns*46-1:0] rdata_pad;
+
+    assign wdata_pad = (Columns * 46)'(wdata_i);
+    assign rdata_o   = rdata_pad[Width-1:0];
+
+    for (genvar c = 0; c < Columns; c++) begin : g_column
+      fakeregfile_32x46 u_macro (
+          .rclk     (clk_i),
+          .wclk     (clk_i),
+          .ren_in   (re_i),
+          .raddr_in (5'(raddr_i)),
+          .rdata_out(rdata_pad[c*46+:46]),
+          .wen_in   (we_i),
+          .waddr_in (5'(waddr_i)),
+          .wdata_in (wdata_pad[c*46+:46]),
+          .wmask_in ('1)
+      );
+    end
+  end else begin : g_flops
+    // Keep flops past 32 words, because the deeper fakeregfiles would waste
+    // more area than they save. No instance of the design reaches this branch.
+    logic [Width-1:0] mem_q[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_o <= mem_q[raddr_i];
+      end
+    end
+  end
+  `define UD_RAM_1R1W_MAPPED
+`endif
+`endif
+
+`ifndef UD_RAM_1R1W_MAPPED
   // Behavioural model
   logic [Width-1:0] mem_q[Depth];
 
@@ -28,6 +77,8 @@ module ud_ram_1r1w #(
       rdata_o <= mem_q[raddr_i];
     end
   end
+`endif
+  `undef UD_RAM_1R1W_MAPPED
 
 `ifndef SYNTHESIS
   // Checks

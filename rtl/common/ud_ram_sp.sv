@@ -12,6 +12,68 @@ module ud_ram_sp #(
     output logic [        Width-1:0] rdata_o
 );
 
+`ifdef SYNTHESIS
+`ifdef UD_RAM_MACROS
+  // Map to ASAP7 fakeram columns
+  // The macros are taken only with UD_RAM_MACROS, because plain -D SYNTHESIS
+  // elaboration has no Liberty cells to resolve them. Read data in the cycle
+  // after a write follows the macro, not the hold of the behavioural model.
+  if (Depth <= 32) begin : g_node_macro
+    localparam int unsigned Columns = (Width + 45) / 46;
+    logic [Columns*46-1:0] wdata_pad;
+    logic [Columns*46-1:0] rdata_pad;
+
+    assign wdata_pad = (Columns * 46)'(wdata_i);
+    assign rdata_o   = rdata_pad[Width-1:0];
+
+    for (genvar c = 0; c < Columns; c++) begin : g_column
+      fakeram_32x46 u_macro (
+          .clk    (clk_i),
+          .ce_in  (en_i),
+          .we_in  (we_i),
+          .addr_in(5'(addr_i)),
+          .wd_in  (wdata_pad[c*46+:46]),
+          .rd_out (rdata_pad[c*46+:46])
+      );
+    end
+  end else if (Depth <= 512) begin : g_leaf_macro
+    localparam int unsigned Columns = (Width + 7) / 8;
+    logic [Columns*8-1:0] wdata_pad;
+    logic [Columns*8-1:0] rdata_pad;
+
+    assign wdata_pad = (Columns * 8)'(wdata_i);
+    assign rdata_o   = rdata_pad[Width-1:0];
+
+    for (genvar c = 0; c < Columns; c++) begin : g_column
+      fakeram_512x8 u_macro (
+          .clk    (clk_i),
+          .ce_in  (en_i),
+          .we_in  (we_i),
+          .addr_in(9'(addr_i)),
+          .wd_in  (wdata_pad[c*8+:8]),
+          .rd_out (rdata_pad[c*8+:8])
+      );
+    end
+  end else begin : g_flops
+    // Keep flops past 512 words, because no fakeram is deeper and with a
+    // matching port. No instance of the design reaches this branch.
+    logic [Width-1:0] mem_q[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        if (we_i) begin
+          mem_q[addr_i] <= wdata_i;
+        end else begin
+          rdata_o <= mem_q[addr_i];
+        end
+      end
+    end
+  end
+  `define UD_RAM_SP_MAPPED
+`endif
+`endif
+
+`ifndef UD_RAM_SP_MAPPED
   // Behavioural model
   logic [Width-1:0] mem_q[Depth];
 
@@ -24,6 +86,8 @@ module ud_ram_sp #(
       end
     end
   end
+`endif
+  `undef UD_RAM_SP_MAPPED
 
 `ifndef SYNTHESIS
   // Checks

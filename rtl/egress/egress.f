@@ -1,1 +1,2 @@
+rtl/egress/ud_egress_cancel.sv
 rtl/egress/ud_egress.sv

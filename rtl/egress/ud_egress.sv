@@ -7,8 +7,8 @@ module ud_egress
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
-    // The urgent bit, model slot and message number are not needed to send a decision, and
-    // only the fault flag and egress settings of a tenant are read.
+    // The urgent bit and model slot are not needed to send a decision, and only the fault flag
+    // and egress settings of a tenant are read.
     // verilator lint_off UNUSEDSIGNAL
     input  dec_t                            dec_i,
     input  ud_tenant_cfg_t                  tenant_cfg_i[NumTenants],
@@ -32,12 +32,18 @@ module ud_egress
   localparam int unsigned LevelW = 16 + FracW;
   localparam int unsigned CreditW = $clog2(OutDepth) + 2;
   localparam logic [LevelW-1:0] OneRecord = LevelW'(2 ** FracW);
+  localparam int unsigned MapBits = 256;
+  localparam int unsigned MapW = $clog2(MapBits);
+  localparam int unsigned BadTags = 4;
+  localparam int unsigned BadPtrW = $clog2(BadTags);
+  localparam int unsigned CancelBit = ClassW;
 
   // Queue entry
   typedef struct packed {
     logic                 void_msg;
     logic                 fault;
     logic [FrameTagW-1:0] frame_tag;
+    logic [MsgNoW-1:0]    msg_no;
     ud_rec_t              rec;
   } entry_t;
 
@@ -57,12 +63,27 @@ module ud_egress
   logic           [NumTenants-1:0]                 cand_fault;
   logic           [NumTenants-1:0]                 cand_void;
   logic           [NumTenants-1:0]                 drop;
+  logic           [NumTenants-1:0]                 cand_open;
+  logic           [NumTenants-1:0]                 held;
   logic           [NumTenants-1:0]                 eligible;
   logic           [NumTenants-1:0]                 sent;
+  logic           [NumTenants-1:0]                 sent_record;
+  logic           [NumTenants-1:0]                 sent_cancel;
   logic           [NumTenants-1:0]                 take;
   logic           [NumTenants-1:0]                 stored;
   logic           [NumTenants-1:0]                 push;
   logic           [NumTenants-1:0]                 pop;
+
+  // Frames and cancels
+  logic           [ FrameTagW-1:0]                 open_tag_q;
+  logic                                            closing;
+  logic           [   BadTags-1:0]                 bad_valid_q;
+  logic           [   BadTags-1:0][ FrameTagW-1:0] bad_tag_q;
+  logic           [   BadPtrW-1:0]                 bad_ptr_q;
+  logic           [NumTenants-1:0]                 mark;
+  logic           [NumTenants-1:0]                 cancel_hold;
+  logic           [NumTenants-1:0]                 cancel_valid;
+  logic           [NumTenants-1:0][   RecSeqW-1:0] cancel_seq;
 
   // Arbiter
   logic                                            out_free;
@@ -99,9 +120,10 @@ module ud_egress
   // ---------------------------------------------------------------------------
   // Candidates
 
-  assign arrival.void_msg = dec_i.tag.void_msg || voided(frame_i, dec_i.tag.frame_tag);
+  assign arrival.void_msg = dec_i.tag.void_msg || closed_bad(dec_i.tag.frame_tag);
   assign arrival.fault = dec_i.fault;
   assign arrival.frame_tag = dec_i.tag.frame_tag;
+  assign arrival.msg_no = dec_i.tag.msg_no;
   assign arrival.rec = dec_i.rec;
 
   always_comb begin
@@ -110,10 +132,12 @@ module ud_egress
       cand[t] = head_valid_q[t] ? head_q[t] : arrival;
       has_cand[t] = head_valid_q[t] || arriving[t];
       cand_fault[t] = cand[t].fault || tenant_cfg_i[t].faulted;
-      cand_void[t] = cand[t].void_msg || voided(frame_i, cand[t].frame_tag);
+      cand_void[t] = cand[t].void_msg || closed_bad(cand[t].frame_tag);
       drop[t] = has_cand[t] && (cand_fault[t] || cand_void[t]);
       bucket_ok[t] = (tenant_cfg_i[t].bucket_rate == '0) || (level_q[t][LevelW-1:FracW] != '0);
-      eligible[t] = has_cand[t] && !drop[t] && bucket_ok[t];
+      cand_open[t] = (cand[t].frame_tag == open_tag_q) && !closing;
+      held[t] = cand_open[t] && (cand[t].msg_no[MsgNoW-1:MapW] != '0 || cancel_hold[t]);
+      eligible[t] = cancel_valid[t] || (has_cand[t] && !drop[t] && bucket_ok[t] && !held[t]);
     end
   end
 
@@ -124,6 +148,56 @@ module ud_egress
     release_o.tenant  = dec_i.tag.tenant;
     release_o.ctx     = dec_i.tag.ctx;
     release_o.dropped = dec_i.fault || tenant_cfg_i[dec_i.tag.tenant].faulted || arrival.void_msg;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frames
+
+  assign closing = frame_i.valid && (frame_i.frame_tag == open_tag_q);
+
+  // Track the open frame and the last frames that closed bad
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_tag_q  <= '0;
+      bad_valid_q <= '0;
+      bad_tag_q   <= '0;
+      bad_ptr_q   <= '0;
+    end else if (frame_i.valid) begin
+      open_tag_q <= frame_i.frame_tag + 1'b1;
+      for (int i = 0; i < BadTags; i++) begin
+        if (bad_tag_q[i] == frame_i.frame_tag + 1'b1) begin
+          bad_valid_q[i] <= 1'b0;
+        end
+      end
+      if (frame_i.bad) begin
+        bad_valid_q[bad_ptr_q] <= 1'b1;
+        bad_tag_q[bad_ptr_q]   <= frame_i.frame_tag;
+        bad_ptr_q              <= bad_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sent bitmaps and cancels
+
+  for (genvar t = 0; t < NumTenants; t++) begin : g_cancel
+    assign mark[t] = sent_record[t] && cand_open[t];
+
+    ud_egress_cancel #(
+        .MapBits(MapBits)
+    ) u_cancel (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .close_good_i  (closing && !frame_i.bad),
+        .close_bad_i   (closing && frame_i.bad),
+        .mark_i        (mark[t]),
+        .mark_index_i  (cand[t].msg_no[MapW-1:0]),
+        .mark_seq_i    (cand[t].rec.seq),
+        .hold_o        (cancel_hold[t]),
+        .cancel_valid_o(cancel_valid[t]),
+        .cancel_seq_o  (cancel_seq[t]),
+        .cancel_sent_i (sent_cancel[t])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -145,12 +219,20 @@ module ud_egress
       if (grant[t]) begin
         grant_tenant = TenantW'(t);
         grant_rec = cand[t].rec;
+        // A tenant's cancels go ahead of its own decisions
+        if (cancel_valid[t]) begin
+          grant_rec        = '0;
+          grant_rec.cancel = 1'b1;
+          grant_rec.seq    = cancel_seq[t];
+        end
       end
     end
   end
 
   assign out_free = !out_valid_q || tready_i;
   assign sent = out_free ? grant : '0;
+  assign sent_cancel = sent & cancel_valid;
+  assign sent_record = sent & ~cancel_valid;
   assign granted = out_free && (grant != '0);
 
   assign grant_weight = (tenant_cfg_i[grant_tenant].out_weight == '0) ? WeightW'(1)
@@ -176,7 +258,7 @@ module ud_egress
   end
 
   // ---------------------------------------------------------------------------
-  // Token buckets, one record being 256 units
+  // Token buckets, one record being 256 units, cancels exempt
 
   always_comb begin
     for (int t = 0; t < NumTenants; t++) begin
@@ -190,7 +272,7 @@ module ud_egress
       capped = (filled > {1'b0, cap}) ? cap : filled[LevelW-1:0];
       if (tenant_cfg_i[t].bucket_rate == '0) begin
         level_d[t] = cap;
-      end else if (sent[t]) begin
+      end else if (sent_record[t]) begin
         level_d[t] = capped - OneRecord;
       end else begin
         level_d[t] = capped;
@@ -211,7 +293,7 @@ module ud_egress
 
   always_comb begin
     for (int t = 0; t < NumTenants; t++) begin
-      take[t] = drop[t] || sent[t];
+      take[t] = drop[t] || sent_record[t];
       stored[t] = (count_q[t] != '0);
       pop[t] = head_valid_q[t] && take[t] && stored[t];
       push[t] = arriving[t] && head_valid_q[t] && (stored[t] || !take[t]);
@@ -303,11 +385,11 @@ module ud_egress
   // Credits and counters
 
   // A record leaving the stream and a dropped head of the same tenant can meet in one
-  // cycle, so owed credits are counted and returned one per cycle.
+  // cycle, so owed credits are counted and returned one per cycle. Cancels hold no credit.
   always_comb begin
     for (int t = 0; t < NumTenants; t++) begin
       credit_due[t] = credit_owed_q[t] + CreditW'(drop[t])
-          + CreditW'(out_valid_q && tready_i && (32'(out_tenant_q) == t));
+          + CreditW'(out_valid_q && tready_i && !out_user_q[CancelBit] && (32'(out_tenant_q) == t));
     end
   end
 
@@ -328,7 +410,8 @@ module ud_egress
   always_comb begin
     for (int t = 0; t < NumTenants; t++) begin
       evt_d[t]            = '0;
-      evt_d[t].decision   = sent[t];
+      evt_d[t].decision   = sent_record[t];
+      evt_d[t].cancel     = sent_cancel[t];
       evt_d[t].drop_fault = drop[t] && cand_fault[t];
       evt_d[t].drop_void  = drop[t] && !cand_fault[t];
     end
@@ -373,6 +456,14 @@ module ud_egress
     return frame.valid && frame.bad && (frame.frame_tag == frame_tag);
   endfunction
 
+  // Frame closing bad now or among the last bad closes
+  function automatic logic closed_bad(logic [FrameTagW-1:0] frame_tag);
+    closed_bad = voided(frame_i, frame_tag);
+    for (int i = 0; i < BadTags; i++) begin
+      if (bad_valid_q[i] && (bad_tag_q[i] == frame_tag)) closed_bad = 1'b1;
+    end
+  endfunction
+
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------
   // Checks
@@ -403,6 +494,27 @@ module ud_egress
   assert property (@(posedge clk_i) disable iff (!rst_ni) (grant & ~eligible) == '0)
   else $error("ud_egress: grant to a tenant without a record");
 
+  a_frame_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      frame_i.valid |-> frame_i.frame_tag == open_tag_q)
+  else $error("ud_egress: frame closed out of tag order");
+
+  // Keep every bad frame tag until the tag opens again
+  logic bad_seen_q[2**FrameTagW];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < 2 ** FrameTagW; i++) begin
+        bad_seen_q[i] <= 1'b0;
+      end
+    end else if (frame_i.valid) begin
+      bad_seen_q[frame_i.frame_tag+1'b1] <= 1'b0;
+      if (frame_i.bad) begin
+        bad_seen_q[frame_i.frame_tag] <= 1'b1;
+      end
+    end
+  end
+
   a_release_with_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_i.valid |-> release_o.valid)
   else $error("ud_egress: record without release");
@@ -423,8 +535,23 @@ module ud_egress
 
     a_bucket_gate :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        sent[t] && (tenant_cfg_i[t].bucket_rate != '0) |-> level_q[t] >= OneRecord)
+        sent_record[t] && (tenant_cfg_i[t].bucket_rate != '0) |-> level_q[t] >= OneRecord)
     else $error("ud_egress: tenant %0d sent past its bucket", t);
+
+    a_no_bad_frame_loaded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sent_record[t] |-> !bad_seen_q[cand[t].frame_tag] && !voided(
+        frame_i, cand[t].frame_tag
+    ))
+    else $error("ud_egress: tenant %0d loaded a record of a frame that closed bad", t);
+
+    a_held_stays :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held[t] |-> !sent_record[t])
+    else $error("ud_egress: tenant %0d sent a held record", t);
+
+    a_cancel_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cancel_valid[t] |-> !sent_record[t])
+    else $error("ud_egress: tenant %0d sent a decision ahead of its cancel", t);
 
     a_one_event :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

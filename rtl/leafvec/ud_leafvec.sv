@@ -70,7 +70,7 @@ module ud_leafvec
       // Sub-bank h only serves trees of slot parity h, so the mux covers half the slots.
       assign exit_vec = vec_q[b][{exit_req_i[b][h].slot[SlotW-1:1], 1'(h)}][exit_req_i[b][h].ctx];
 
-      ud_leafvec_lowest #(
+      ud_lowest_one #(
           .Width(NumLeaves)
       ) u_lowest (
           .bits_i (exit_vec),

@@ -1,6 +1,6 @@
 // Lowest set bit finder
 
-module ud_leafvec_lowest #(
+module ud_lowest_one #(
     parameter int unsigned Width  = 64,
     parameter int unsigned IndexW = $clog2(Width)
 ) (
