@@ -420,6 +420,23 @@ Decision records
 A cancel record carries the sequence number of the decision it cancels,
 with the sum, margin, class, fire and saturated fields zero.
 
+Late frame errors
+~~~~~~~~~~~~~~~~~
+
+A record counts as sent once ``dec_tvalid`` presents it. When a frame
+closes bad, every record of that frame that was already sent is followed
+by a cancel record, and no record of that frame is presented after its
+``tlast`` beat has been taken. Messages of the frame whose records were
+not sent are dropped and counted in ``DROP_VOID``. A tenant's cancels go
+out in ascending sequence order, in that tenant's own turn at the output
+and ahead of its later decisions. Cancels are not held by the tenant's
+token bucket, but they count against its ``OUT_WEIGHT``. A tenant that
+faults still sends the cancels of records it had sent.
+
+A decision of the open frame waits in its queue while its message number
+within the frame is 256 or more, or while the tenant's cancels of an
+earlier bad frame are still being sent, until its own frame closes.
+
 Latency
 ~~~~~~~
 
