@@ -47,9 +47,9 @@ module ud_sched
   // Tenant to bank
   logic [NumTenants-1:0][NumBanks-1:0] ready;
   logic [NumTenants-1:0][NumBanks-1:0][RowW-1:0] head_row;
-  logic [NumTenants-1:0][CtxW-1:0] issue_ctx;
-  logic [NumTenants-1:0] issue_port;
-  logic [NumTenants-1:0] issue_slot;
+  logic [NumTenants-1:0][NumBanks-1:0][CtxW-1:0] issue_ctx;
+  logic [NumTenants-1:0][NumBanks-1:0] issue_port;
+  logic [NumTenants-1:0][NumBanks-1:0] issue_slot;
   logic [NumTenants-1:0][WeightW-1:0] weight;
 
   // Bank to tenant
@@ -183,9 +183,9 @@ module ud_sched
         grant_q[b]        <= '0;
         grant_q[b].valid  <= bank_grant[b];
         grant_q[b].tenant <= winner;
-        grant_q[b].ctx    <= issue_ctx[winner];
-        grant_q[b].port   <= issue_port[winner];
-        grant_q[b].slot   <= issue_slot[winner];
+        grant_q[b].ctx    <= issue_ctx[winner][b];
+        grant_q[b].port   <= issue_port[winner][b];
+        grant_q[b].slot   <= issue_slot[winner][b];
         grant_q[b].row    <= head_row[winner][b];
         grant_q[b].prefix <= bank_prefix[b];
       end

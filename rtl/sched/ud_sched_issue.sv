@@ -1,4 +1,4 @@
-// Issuing context and operand ports of one tenant
+// Issuing contexts and operand ports of one tenant
 
 module ud_sched_issue
   import ud_pkg::*;
@@ -26,52 +26,82 @@ module ud_sched_issue
     input  logic     [   NumBanks-1:0]                                 issued_port_i,
     output logic     [   NumBanks-1:0]                                 ready_o,
     output logic     [   NumBanks-1:0][       RowW-1:0]                head_row_o,
-    output logic     [       CtxW-1:0]                                 issue_ctx_o,
-    output logic                                                       issue_port_o,
-    output logic                                                       issue_slot_o,
+    output logic     [   NumBanks-1:0][       CtxW-1:0]                issue_ctx_o,
+    output logic     [   NumBanks-1:0]                                 issue_port_o,
+    output logic     [   NumBanks-1:0]                                 issue_slot_o,
     output logic     [NumContexts-1:0]                                 done_o,
     output logic     [            1:0][       CtxW-1:0]                port_ctx_o,
     output logic                                                       fault_o,
     output logic     [           15:0]                                 fault_addr_o
 );
 
-  logic issue_valid_q, issue_valid_d;
-  logic [CtxW-1:0] issue_ctx_q, issue_ctx_d;
-  logic issue_port_q, issue_port_d;
-  logic issue_slot_q, issue_slot_d;
+  // Port state
+  logic [1:0] port_valid_q, port_valid_d;
   logic [1:0][CtxW-1:0] port_ctx_q, port_ctx_d;
+  logic [1:0] port_slot_q, port_slot_d;
+  logic older_q, older_d;
   logic prefetch_valid_q;
   logic prefetch_slot_q;
 
-  logic [NumContexts-1:0] issue_onehot;
+  // Port roles and selection
+  logic young;
+  logic [1:0][NumContexts-1:0] port_onehot;
+  logic [NumContexts-1:0] held;
   logic [CtxW-1:0] next_ctx;
   logic next_valid;
-  logic issue_ok;
-  logic cur_ok;
+  logic [1:0] live;
+  logic [1:0] active;
+  logic [1:0] finished;
+  logic [1:0] keep;
+  logic [1:0] valid_next;
   logic [1:0] port_busy;
-  logic do_switch;
+  logic [1:0][CtxW-1:0] port_ctx_now;
+  logic [1:0][NumFields-1:0] port_landed;
   logic idle;
   logic prefetched;
   logic fresh;
-  logic rows_load;
-  ud_rows_t [NumBanks-1:0] load_rows;
-  logic [NumFields-1:0] fetch_features;
-  logic [NumFields-1:0] landed;
-  logic rows_done;
+  logic older_next;
+  logic target;
+  logic do_load;
+  logic prefetch_load;
 
-  // Next issuing context, the oldest one after the current
-  assign issue_onehot = issue_valid_q ? NumContexts'(1) << issue_ctx_q : '0;
+  // Row windows
+  logic [1:0] load;
+  logic [1:0] load_slot;
+  ud_rows_t [1:0][NumBanks-1:0] load_rows;
+  logic [1:0][NumFields-1:0] fetch_features;
+  logic [1:0][NumBanks-1:0] pop;
+  logic [1:0][NumBanks-1:0] port_ready;
+  logic [1:0][NumBanks-1:0][RowW-1:0] port_head_row;
+  logic [1:0][NumBanks-1:0] port_left;
+  logic [1:0][NumBanks-1:0] port_bad;
+  logic [1:0] rows_done;
+
+  // Banks
+  logic [NumBanks-1:0] older_left;
+  logic [NumBanks-1:0] serve;
+  logic [NumBanks-1:0] bank_fault;
+
+  assign young = !older_q;
+
+  // Find the contexts on the ports and the next one to load
+  for (genvar p = 0; p < 2; p++) begin : g_port
+    assign port_onehot[p] = port_valid_q[p] ? NumContexts'(1) << port_ctx_q[p] : '0;
+    assign live[p] = port_valid_q[p] && cand_i[port_ctx_q[p]];
+    assign finished[p] = live[p] && rows_done[p];
+    assign keep[p] = live[p] && !rows_done[p];
+  end
+
+  assign held = port_onehot[0] | port_onehot[1];
 
   ud_sched_oldest u_next (
-      .set_i  (cand_i & ~issue_onehot),
+      .set_i  (cand_i & ~held),
       .older_i(older_i),
       .index_o(next_ctx),
       .valid_o(next_valid)
   );
 
-  assign issue_ok = issue_valid_q && cand_i[issue_ctx_q];
-  assign cur_ok   = issue_ok && !rows_done;
-  assign done_o   = rows_done ? issue_onehot : '0;
+  assign done_o = (finished[0] ? port_onehot[0] : '0) | (finished[1] ? port_onehot[1] : '0);
 
   always_comb begin
     port_busy = '0;
@@ -82,15 +112,12 @@ module ud_sched_issue
     end
   end
 
-  // A new issuing context takes the other port once that port's last grant has read its vector
-  assign do_switch = !cur_ok && next_valid && !port_busy[!issue_port_q];
-
-  // While idle, keep the first rows of the active model loaded, so that a message bound at its
-  // start can issue in the same cycle instead of waiting for a switch and a row read.
-  assign idle = !issue_valid_q && !next_valid;
+  // While idle, keep the first rows of the active model loaded on the younger port, so that a
+  // message bound at its start can issue in the same cycle instead of waiting for a row read.
+  assign idle = (port_valid_q == '0) && !next_valid;
   assign prefetched = prefetch_valid_q && (prefetch_slot_q == model_slot_i);
-  assign fresh = idle && fresh_bind_i && prefetched && !port_busy[!issue_port_q];
-  assign rows_load = do_switch || (idle && !prefetched);
+  assign fresh = idle && fresh_bind_i && prefetched && !port_busy[young];
+  assign prefetch_load = idle && !prefetched;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -102,110 +129,168 @@ module ud_sched_issue
     end
   end
 
+  // Select the context and landed fields behind each port
   always_comb begin
-    issue_valid_d = issue_valid_q;
-    issue_ctx_d   = issue_ctx_q;
-    issue_port_d  = issue_port_q;
-    issue_slot_d  = issue_slot_q;
-    port_ctx_d    = port_ctx_q;
-    if (!cur_ok) begin
-      issue_valid_d = do_switch;
-    end
-    if (do_switch) begin
-      issue_ctx_d               = next_ctx;
-      issue_port_d              = !issue_port_q;
-      issue_slot_d              = slot_i[next_ctx];
-      port_ctx_d[!issue_port_q] = next_ctx;
+    for (int p = 0; p < 2; p++) begin
+      active[p]       = live[p];
+      port_ctx_now[p] = port_ctx_q[p];
+      port_landed[p]  = landed_i[port_ctx_q[p]];
     end
     if (fresh) begin
-      issue_valid_d             = 1'b1;
-      issue_ctx_d               = fresh_ctx_i;
-      issue_port_d              = !issue_port_q;
-      issue_slot_d              = model_slot_i;
-      port_ctx_d[!issue_port_q] = fresh_ctx_i;
+      active[young]       = 1'b1;
+      port_ctx_now[young] = fresh_ctx_i;
+      port_landed[young]  = fresh_landed_i;
+    end
+  end
+
+  // Retire finished ports and promote the younger one
+  always_comb begin
+    valid_next = keep;
+    if (fresh) begin
+      valid_next[young] = 1'b1;
+    end
+    older_next = older_q;
+    if (!valid_next[older_q] && valid_next[young]) begin
+      older_next = young;
+    end
+  end
+
+  // Load the next context on a free port once the port's last grant has read its vector
+  always_comb begin
+    if (valid_next[older_next]) begin
+      target = !older_next;
+    end else begin
+      target = port_busy[!older_next] ? older_next : !older_next;
+    end
+  end
+
+  assign do_load = next_valid && !valid_next[target] && !port_busy[target];
+
+  always_comb begin
+    port_valid_d = valid_next;
+    port_ctx_d   = port_ctx_q;
+    port_slot_d  = port_slot_q;
+    older_d      = older_next;
+    if (fresh) begin
+      port_ctx_d[young] = fresh_ctx_i;
+    end
+    if (do_load) begin
+      port_valid_d[target] = 1'b1;
+      port_ctx_d[target]   = next_ctx;
+      if (!valid_next[!target]) begin
+        older_d = target;
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (load[p]) begin
+        port_slot_d[p] = load_slot[p];
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_valid_q <= 1'b0;
-      issue_ctx_q   <= '0;
-      issue_port_q  <= 1'b1;
-      issue_slot_q  <= 1'b0;
-      port_ctx_q    <= '0;
+      port_valid_q <= '0;
+      port_ctx_q   <= '0;
+      port_slot_q  <= '0;
+      older_q      <= 1'b0;
     end else begin
-      issue_valid_q <= issue_valid_d;
-      issue_ctx_q   <= issue_ctx_d;
-      issue_port_q  <= issue_port_d;
-      issue_slot_q  <= issue_slot_d;
-      port_ctx_q    <= port_ctx_d;
+      port_valid_q <= port_valid_d;
+      port_ctx_q   <= port_ctx_d;
+      port_slot_q  <= port_slot_d;
+      older_q      <= older_d;
     end
   end
 
-  // Model rows for the next load and the feature check of fetched rows
-  always_comb begin
-    if (do_switch) begin
-      fetch_features = desc_i[slot_i[next_ctx]].feature_mask;
-      load_rows      = desc_i[slot_i[next_ctx]].rows;
-    end else if (idle) begin
-      fetch_features = desc_i[model_slot_i].feature_mask;
-      load_rows      = desc_i[model_slot_i].rows;
-    end else begin
-      fetch_features = desc_i[issue_slot_q].feature_mask;
-      load_rows      = desc_i[model_slot_i].rows;
+  // Keep one row window per port
+  for (genvar p = 0; p < 2; p++) begin : g_rows
+    assign load[p] = (do_load && (target == 1'(p))) || (prefetch_load && (young == 1'(p)));
+    assign load_slot[p] = (do_load && (target == 1'(p))) ? slot_i[next_ctx] : model_slot_i;
+    assign load_rows[p] = desc_i[load_slot[p]].rows;
+    assign fetch_features[p] = load[p] ? desc_i[load_slot[p]].feature_mask
+                                       : desc_i[port_slot_q[p]].feature_mask;
+
+    for (genvar b = 0; b < NumBanks; b++) begin : g_pop
+      assign pop[p][b] = granted_i[b] && (serve[b] == 1'(p));
     end
+
+    ud_sched_rows u_rows (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .table_i    (table_i),
+        .load_i     (load[p]),
+        .load_rows_i(load_rows[p]),
+        .features_i (fetch_features[p]),
+        .active_i   (active[p]),
+        .landed_i   (port_landed[p]),
+        .grant_i    (pop[p]),
+        .ready_o    (port_ready[p]),
+        .head_row_o (port_head_row[p]),
+        .left_o     (port_left[p]),
+        .bad_o      (port_bad[p]),
+        .done_o     (rows_done[p])
+    );
   end
 
-  // Select the landed fields of the issuing context
+  // Serve the older port in each bank until its context has no rows left there
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    assign older_left[b] = live[older_q] && port_left[older_q][b];
+    assign serve[b] = older_left[b] ? older_q : young;
+    assign ready_o[b] = port_ready[serve[b]][b];
+    assign head_row_o[b] = port_head_row[serve[b]][b];
+    assign issue_ctx_o[b] = port_ctx_now[serve[b]];
+    assign issue_port_o[b] = serve[b];
+    assign issue_slot_o[b] = port_slot_q[serve[b]];
+    assign bank_fault[b] = older_left[b] ? port_bad[older_q][b]
+                                         : (live[young] && port_bad[young][b]);
+  end
+
+  assign port_ctx_o = port_ctx_q;
+
+  // Report the lowest bank whose next row reads outside the model
   always_comb begin
-    landed = fresh_landed_i;
-    if (!fresh) begin
-      landed = '0;
-      for (int k = 0; k < NumContexts; k++) begin
-        if (issue_onehot[k]) begin
-          landed = landed_i[k];
-        end
+    fault_o      = 1'b0;
+    fault_addr_o = '0;
+    for (int b = NumBanks - 1; b >= 0; b--) begin
+      if (bank_fault[b]) begin
+        fault_o      = 1'b1;
+        fault_addr_o = 16'(b * NumRows) + 16'(head_row_o[b]);
       end
     end
   end
-
-  ud_sched_rows u_rows (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .table_i     (table_i),
-      .load_i      (rows_load),
-      .load_rows_i (load_rows),
-      .features_i  (fetch_features),
-      .issue_i     (issue_ok),
-      .fresh_i     (fresh),
-      .landed_i    (landed),
-      .grant_i     (granted_i),
-      .ready_o     (ready_o),
-      .head_row_o  (head_row_o),
-      .done_o      (rows_done),
-      .fault_o     (fault_o),
-      .fault_addr_o(fault_addr_o)
-  );
-
-  assign issue_ctx_o  = fresh ? fresh_ctx_i : issue_ctx_q;
-  assign issue_port_o = fresh ? !issue_port_q : issue_port_q;
-  assign issue_slot_o = fresh ? model_slot_i : issue_slot_q;
-  assign port_ctx_o   = port_ctx_q;
 
 `ifndef SYNTHESIS
   // Checks
 
   // Lint counts the reset in disable iff as a synchronous use of it.
   // verilator lint_off SYNCASYNCNET
-  a_grant_issuing :
+  a_roles :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (|granted_i) |-> (issue_ok || fresh) && !do_switch)
-  else $error("ud_sched_issue %0d: grant without an issuing context", Tenant);
+      port_valid_q[young] |-> port_valid_q[older_q])
+  else $error("ud_sched_issue %0d: younger port loaded without an older one", Tenant);
+
+  a_port_age :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (port_valid_q == 2'b11) |-> older_i[port_ctx_q[older_q]][port_ctx_q[young]])
+  else $error("ud_sched_issue %0d: younger port holds the older context", Tenant);
 
   a_issue_oldest :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_ok |-> ((cand_i & older_i[issue_ctx_q] & ~issue_onehot) == (cand_i & ~issue_onehot)))
-  else $error("ud_sched_issue %0d: issuing context is not the oldest with rows left", Tenant);
+      live[older_q] |-> ((cand_i & ~port_onehot[older_q] & ~older_i[port_ctx_q[older_q]]) == '0))
+  else $error("ud_sched_issue %0d: older port is not the oldest context with rows left", Tenant);
+
+  a_young_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      live[older_q] && live[young] |-> ((cand_i & ~held & ~older_i[port_ctx_q[young]]) == '0))
+  else $error("ud_sched_issue %0d: younger port is not the next context with rows left", Tenant);
+
+  a_grant_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|granted_i) |-> (|live) || fresh)
+  else $error("ud_sched_issue %0d: grant without an issuing context", Tenant);
+
+  a_fresh_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fresh |-> !do_load && (held == '0))
+  else $error("ud_sched_issue %0d: fresh issue on a busy tenant", Tenant);
 
   a_port_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) port_reads_own(

@@ -1,4 +1,4 @@
-// Row pointers of one tenant
+// Row window of one operand port
 
 module ud_sched_rows
   import ud_pkg::*;
@@ -9,19 +9,16 @@ module ud_sched_rows
     input  logic                                                 load_i,
     input  ud_rows_t [ NumBanks-1:0]                             load_rows_i,
     input  logic     [NumFields-1:0]                             features_i,
-    input  logic                                                 issue_i,
-    input  logic                                                 fresh_i,
+    input  logic                                                 active_i,
     input  logic     [NumFields-1:0]                             landed_i,
     input  logic     [ NumBanks-1:0]                             grant_i,
     output logic     [ NumBanks-1:0]                             ready_o,
     output logic     [ NumBanks-1:0][   RowW-1:0]                head_row_o,
-    output logic                                                 done_o,
-    output logic                                                 fault_o,
-    output logic     [         15:0]                             fault_addr_o
+    output logic     [ NumBanks-1:0]                             left_o,
+    output logic     [ NumBanks-1:0]                             bad_o,
+    output logic                                                 done_o
 );
 
-  logic [NumBanks-1:0]                bank_done;
-  logic [NumBanks-1:0]                bank_fault;
   logic [NumBanks-1:0][RowCountW-1:0] rows_left_q;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
@@ -125,11 +122,11 @@ module ud_sched_rows
     end
 
     // Test the head row against the landed fields
-    assign ready_o[b] = (issue_i || fresh_i) && head_valid_q && !head_bad_q
+    assign ready_o[b] = active_i && head_valid_q && !head_bad_q
         && ((head_mask_q & ~landed_i) == '0);
     assign head_row_o[b] = head_row_q;
-    assign bank_done[b] = rows_left_q[b] == '0;
-    assign bank_fault[b] = head_valid_q && head_bad_q;
+    assign left_o[b] = rows_left_q[b] != '0;
+    assign bad_o[b] = head_valid_q && head_bad_q;
 
 `ifndef SYNTHESIS
     a_pop_ready :
@@ -144,18 +141,6 @@ module ud_sched_rows
 `endif
   end
 
-  assign done_o = &bank_done;
-
-  // Report the lowest bank whose head row reads outside the model
-  always_comb begin
-    fault_o      = 1'b0;
-    fault_addr_o = '0;
-    for (int b = NumBanks - 1; b >= 0; b--) begin
-      if (bank_fault[b]) begin
-        fault_o      = issue_i;
-        fault_addr_o = 16'(b * NumRows) + 16'(head_row_o[b]);
-      end
-    end
-  end
+  assign done_o = !(|left_o);
 
 endmodule

@@ -111,6 +111,13 @@ module tb_ud_sched;
   int latency_worst;
   int inflight_worst;
 
+  // Per tenant and bank
+  int bank_seq[NumTenants][NumBanks];
+  longint bank_last[NumTenants][NumBanks];
+  int bank_grants[NumBanks];
+  int bank_idle[NumBanks];
+  int bank_switches[NumBanks];
+
   // Fault and commit control
   int fault_tenant;
   int fault_bank;
@@ -137,7 +144,7 @@ module tb_ud_sched;
   function automatic void make_fields();
     for (int y = 0; y < NumTypes; y++) begin
       for (int f = 0; f < NumFields; f++) begin
-        field_off[y][f]   = rng.range(0, tc.max_offset);
+        field_off[y][f]   = rng.range(tc.min_offset, tc.max_offset);
         field_width[y][f] = rng.range(1, 4);
       end
     end
@@ -153,7 +160,10 @@ module tb_ud_sched;
     desc[t][s] = '0;
     fm = '0;
     for (int b = 0; b < NumBanks; b++) begin
-      count = rng.range(tc.exact_rows ? tc.max_rows : 0, (size < tc.max_rows) ? size : tc.max_rows);
+      count = rng.range(tc.exact_rows ? tc.max_rows : tc.min_rows,
+                        (size < tc.max_rows) ? size : tc.max_rows);
+      if (b == 0 && tc.first_bank_rows != 0) count = tc.first_bank_rows;
+      if (tc.split_banks && b % 2 != s) count = 0;
       if (bad && b == 0 && count == 0) count = 1;
       desc[t][s].rows[b].first = RowW'(base + rng.range(0, size - count));
       desc[t][s].rows[b].count = RowCountW'(count);
@@ -355,6 +365,10 @@ module tb_ud_sched;
         ctx_seq[t][k]   = -1;
         ctx_trees[t][k] = '0;
       end
+      for (int b = 0; b < NumBanks; b++) begin
+        bank_seq[t][b]  = -1;
+        bank_last[t][b] = -1;
+      end
       if (t < tc.tenants) begin
         tenant_cfg[t].enable = 1'b1;
         tenant_cfg[t].model_valid = 1'b1;
@@ -371,6 +385,9 @@ module tb_ud_sched;
       end
       grant_d1[b] = '0;
       grant_d2[b] = '0;
+      bank_grants[b] = 0;
+      bank_idle[b] = 0;
+      bank_switches[b] = 0;
     end
     claim_d1 = '0;
     seq = 0;
@@ -575,6 +592,41 @@ module tb_ud_sched;
         ));
     m.next_row[t][b]++;
     mask = row_mask[b][g.row];
+
+    // Rows of one bank leave in message order
+    check(int'(seq) >= bank_seq[t][b], $sformatf(
+          "tenant %0d bank %0d: row of seq %0d granted after a row of seq %0d",
+          t,
+          b,
+          seq,
+          bank_seq[t][b]
+          ));
+
+    // Alone on the banks, every row goes in the first cycle after its fields land and the
+    // bank's previous row has gone
+    if (tc.bubble) begin
+      longint ready_cycle;
+      ready_cycle = 0;
+      for (int f = 0; f < NumFields; f++) begin
+        if (mask[f] && m.land_cycle[f] > ready_cycle) ready_cycle = m.land_cycle[f];
+      end
+      if (bank_last[t][b] >= 0 && bank_last[t][b] + 1 > ready_cycle) begin
+        ready_cycle = bank_last[t][b] + 1;
+      end
+      bank_grants[b]++;
+      bank_idle[b] += int'(cycle - 2 - ready_cycle);
+      if (int'(seq) != bank_seq[t][b] && bank_last[t][b] == cycle - 3) bank_switches[b]++;
+      check(cycle - 2 == ready_cycle, $sformatf(
+            "tenant %0d seq %0d bank %0d row %0d: granted %0d cycles after it could go",
+            t,
+            seq,
+            b,
+            g.row,
+            cycle - 2 - ready_cycle
+            ));
+    end
+    bank_seq[t][b]  = int'(seq);
+    bank_last[t][b] = cycle - 2;
     for (int f = 0; f < NumFields; f++) begin
       if (mask[f]) begin
         check(m.land_cycle[f] >= 0 && m.land_cycle[f] <= cycle - 2, $sformatf(
@@ -871,6 +923,13 @@ module tb_ud_sched;
     if (tc.commit) $display("  %0d commits", commits_done);
     $display("  %0d beats with two starts, %0d with two ends, up to %0d records holding credit",
              dual_starts, dual_dones, inflight_worst);
+    if (tc.bubble) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        $display("  bank %0d: %0d grants, %0d idle cycles with a ready row, %s", b, bank_grants[b],
+                 bank_idle[b], $sformatf("%0d message changes without a gap", bank_switches[b]));
+      end
+      check(bank_switches[0] > 0, "no back-to-back message change in bank 0");
+    end
     if (tc.latency) begin
       $display("  latency checked on %0d messages, worst %0d cycles over the row count",
                latency_checked, latency_worst);
@@ -897,9 +956,13 @@ module tb_ud_sched;
     c.short_pct = 0;
     c.min_payload = 16;
     c.max_payload = 400;
+    c.min_offset = 0;
     c.max_offset = 24;
+    c.min_rows = 0;
     c.max_rows = 2;
     c.exact_rows = 1'b0;
+    c.first_bank_rows = 0;
+    c.split_banks = 1'b0;
     c.pool_fields = 6;
     c.type_pct = 60;
     c.bad_pct = 0;
@@ -914,6 +977,7 @@ module tb_ud_sched;
     c.commit = 1'b0;
     c.no_overflow = 1'b0;
     c.latency = 1'b0;
+    c.bubble = 1'b0;
     c.abort_at = 0;
     return c;
   endfunction
@@ -1039,6 +1103,81 @@ module tb_ud_sched;
     c.release_max = 4;
     c.credit_max = 4;
     c.no_overflow = 1'b1;
+    list.push_back(c);
+
+    // Back-to-back 64-byte messages whose rows all wait on the last beat
+    c = base_cfg("bubble_one_bank", 118);
+    c.tenants = 1;
+    c.frames = 12;
+    c.min_len = 64;
+    c.max_len = 64;
+    c.min_payload = 1472;
+    c.max_payload = 1472;
+    c.min_offset = 56;
+    c.max_offset = 60;
+    c.min_rows = 1;
+    c.max_rows = 3;
+    c.first_bank_rows = 8;
+    c.type_pct = 100;
+    c.gap_pct = 0;
+    c.frame_gap = 8;
+    c.ready_pct = 100;
+    c.release_max = 4;
+    c.credit_max = 4;
+    c.no_overflow = 1'b1;
+    c.bubble = 1'b1;
+    list.push_back(c);
+
+    c = base_cfg("bubble_all_banks", 119);
+    c.tenants = 1;
+    c.frames = 12;
+    c.min_len = 64;
+    c.max_len = 64;
+    c.min_payload = 1472;
+    c.max_payload = 1472;
+    c.min_offset = 56;
+    c.max_offset = 60;
+    c.max_rows = 8;
+    c.exact_rows = 1'b1;
+    c.type_pct = 100;
+    c.gap_pct = 0;
+    c.frame_gap = 8;
+    c.ready_pct = 100;
+    c.release_max = 4;
+    c.credit_max = 4;
+    c.no_overflow = 1'b1;
+    c.bubble = 1'b1;
+    list.push_back(c);
+
+    // Unequal rows per bank and model changes under back-to-back traffic
+    c = base_cfg("lookahead_commit", 120);
+    c.tenants = 1;
+    c.frames = 60;
+    c.min_len = 8;
+    c.max_len = 40;
+    c.max_offset = 30;
+    c.max_rows = 8;
+    c.gap_pct = 0;
+    c.frame_gap = 4;
+    c.type_pct = 100;
+    c.commit = 1'b1;
+    c.release_max = 6;
+    list.push_back(c);
+
+    // Models on disjoint banks, so a message can finish before the one ahead of it
+    c = base_cfg("lookahead_split", 121);
+    c.tenants = 1;
+    c.frames = 60;
+    c.min_len = 8;
+    c.max_len = 40;
+    c.max_offset = 30;
+    c.max_rows = 6;
+    c.split_banks = 1'b1;
+    c.gap_pct = 0;
+    c.frame_gap = 6;
+    c.type_pct = 100;
+    c.commit = 1'b1;
+    c.release_max = 6;
     list.push_back(c);
 
     c = base_cfg("short_messages", 113);
