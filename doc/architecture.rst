@@ -104,10 +104,16 @@ them two tenants inside their shares could meet at the start of a burst
 and delay each other by up to seven cycles. Without them a tenant inside
 its share sees the same grant cycles whatever the others do.
 
-Each tenant offers two operand vectors, ports 0 and 1. When a tenant's
-issuing context changes, the new context takes the other port. The
-scheduler holds the switch while a grant on that port is less than two
-cycles old, so a row always reads the vector of its own context.
+Each tenant offers two operand vectors, ports 0 and 1, and keeps a row
+window for each. One port holds the issuing context, and the other holds
+the next context with rows left, whose first row masks are already
+fetched. A bank grants the older context's rows while it has rows left in
+that bank, and the younger context's rows from the next cycle on. Rows
+therefore leave each bank in message order, and no bank waits for a
+slower one. When the older context has issued every row, the younger one
+takes its place, and the freed port loads the following context once its
+last grant is two cycles old, so a row always reads the vector of its
+own context.
 
 A context that ends without finishing (dropped as truncated, void or
 faulted) stays allocated until its last granted row has merged, so a
