@@ -355,8 +355,9 @@ Evaluation and decisions
 ------------------------
 
 A message of type *y* is subscribed by tenant *t* when, at the message's
-start, the tenant is enabled, not faulted, has an active model, and that
-model's ``type_mask`` has bit *y* set. A commit that was accepted before
+start, the tenant is enabled, has an active model, and that model's
+``type_mask`` has bit *y* set. A subscribed message that starts while the
+tenant is faulted is dropped at once and counted in ``DROP_FAULT``. A commit that was accepted before
 the start counts as done for this test (see `Commit`_). The message is then
 evaluated with that model, whatever commits follow.
 

@@ -90,6 +90,7 @@ module ud_sched_tenant
   logic [1:0] lane_start;
   logic [1:0] lane_done;
   logic [1:0] subscribe;
+  logic [1:0] fault_start;
   logic blocked;
   logic flush;
   logic bad_frame;
@@ -158,6 +159,10 @@ module ud_sched_tenant
     assign lane_start[l] = lane_i[l].valid && lane_i[l].start;
     assign lane_done[l] = lane_i[l].valid && lane_i[l].done;
     assign subscribe[l]  = lane_start[l] && !blocked
+        && desc_i[model_slot_i].type_mask[lane_i[l].mtype];
+
+    // Count a message that a faulted tenant would have taken as subscribed and dropped
+    assign fault_start[l] = lane_start[l] && enable_i && model_valid_i && flush
         && desc_i[model_slot_i].type_mask[lane_i[l].mtype];
 
     // Match lanes to the contexts whose messages are arriving. At most two messages are open at
@@ -352,7 +357,7 @@ module ud_sched_tenant
     vec_d         = vec_q;
     add_truncated = DropAddW'(q_drop_truncated);
     add_void      = DropAddW'(q_drop_void);
-    add_fault     = DropAddW'(q_drop_fault);
+    add_fault     = DropAddW'(q_drop_fault) + DropAddW'(fault_start[0]) + DropAddW'(fault_start[1]);
 
     for (int k = 0; k < NumContexts; k++) begin
       // Bind a new message
@@ -525,7 +530,7 @@ module ud_sched_tenant
   ) u_subscribed (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .add_i  ({1'b0, subscribe[0]} + {1'b0, subscribe[1]}),
+      .add_i  ({1'b0, subscribe[0] | fault_start[0]} + {1'b0, subscribe[1] | fault_start[1]}),
       .pulse_o(subscribed_o)
   );
 
