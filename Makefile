@@ -41,7 +41,7 @@ ONNX_FILE := $(BUILD)/onnx_check.txt
 
 MUTANT_TIMEOUT ?= 900
 
-.PHONY: help lint test elab onnx-check onnx-run mutants mutants-draw mutants-add venv clean
+.PHONY: help lint test elab onnx-check onnx-run mutants mutants-draw mutants-add venv synth clean
 
 help:
 	@echo "Targets, run from the repository root (output under BUILD=$(BUILD)):"
@@ -53,6 +53,7 @@ help:
 	@echo "  make mutants-draw  draw the 30 mutants once (refuses when the table has rows)"
 	@echo "  make mutants-add COUNT=n  append n newly drawn rows to the table"
 	@echo "  make venv          Python environment with onnx and onnxruntime in $(VENV)"
+	@echo "  make synth         Yosys to ASAP7 and OpenSTA, every unit at full size, then the reduced top"
 	@echo "  make clean         remove $(BUILD)"
 	@echo "Expected test fragments: $(FRAGMENTS_EXPECTED)"
 	@echo "Known failing tests: $(KNOWN_ISSUES)"
@@ -106,6 +107,17 @@ mutants-draw:
 mutants-add:
 	@test -n "$(COUNT)" || { echo "mutants-add: give COUNT=n"; exit 1; }
 	@$(PYTHON) scripts/mutants_draw.py --build "$(BUILD)/mutants-draw" --count $(COUNT) --add
+
+# Synthesis and timing at full size, unit by unit, then the reduced top
+SYNTH_TOPS ?= ud_ingress ud_sched ud_cmp ud_leafvec ud_score ud_decide ud_egress ud_regs
+
+synth:
+	@failed=0; \
+	for top in $(SYNTH_TOPS); do \
+	  bash syn/synth.sh $$top $(BUILD)/synth/$$top || failed=1; \
+	done; \
+	bash syn/synth.sh ud_top $(BUILD)/synth/ud_top_reduced "-D UD_REDUCED" || failed=1; \
+	exit $$failed
 
 clean:
 	rm -rf $(BUILD)
