@@ -43,7 +43,7 @@ First review
      - Data corruption
      - Per-slot in-flight counts. Writes to a slot that is active or in
        flight get SLVERR, and a drained bit per slot tells the host.
-     - Not written yet
+     - ``test-regs`` (descriptor lock). Top-level test not written yet.
    * - DR-4
      - A referenced field never lands (short message, ``tlast`` cut,
        malformed skip), so the context never finishes and the tenant
@@ -67,20 +67,23 @@ First review
      - Frame tag and void bit travel with the work through scoring and
        decide. Records are checked against closed frames at the output
        queue and the output register.
-     - Not written yet
+     - ``bad_frame``. The run that times a bad close against each stage
+       is not written yet.
    * - DR-7
      - A saturating tenant's cancels go out ahead of everyone and delay
        the latency tenant by about 80 cycles.
      - Isolation breach
      - A tenant's cancels go out in its own arbiter turn.
-     - Not written yet
+     - ``bad_frame`` (cancel order). The isolation run with a bad frame is
+       not written yet.
    * - DR-8
      - A commit or a field-table write takes effect in mid-message.
      - Data corruption or hang
      - Field entries and the active slot are latched at message start. A
        commit flips only at a message start. Field-table writes to a type
        in use are refused.
-     - ``test-ingress`` (latch). Commit race not written yet.
+     - ``commit_race``, ``test-ingress`` (latch), ``test-regs`` (field
+       lock)
    * - DR-9
      - Partly filled rows make a 2,048-node model set need 88 rows per
        message against 64.
@@ -174,3 +177,15 @@ Second review
        feature mask before the row waits, and a mismatch faults the
        tenant.
      - ``fault_feature``, ``test-sched``
+
+Changes since the reviews
+-------------------------
+
+Two changes to the plan were made during design and have not yet had a
+review of their own:
+
+* The banked tokens of the bank arbiter were dropped. A tenant that is not
+  backlogged is granted only in its own wheel slots (R2-3, R2-4).
+* Each bank moves on to a tenant's next context as soon as the current one
+  has no rows left in that bank, using the second operand port, so a
+  context switch costs no bank cycle (DR-1).

@@ -100,6 +100,33 @@ final line with its pass and fail counts.
    * - ``truncated``
      - Top
      - A message cut by ``tlast`` whose model references an absent field
+   * - ``bad_frame``
+     - Top
+     - Frames closing bad, cancels one per sent decision in order, void
+       drops
+   * - ``commit_reject``
+     - Top
+     - Commit rejection codes and the interrupt
+   * - ``commit_race``
+     - Top
+     - Commits landing in the middle of long messages
+   * - ``throughput``
+     - Top
+     - Back-to-back 64-byte messages with 64 full rows, zero drops
+   * - ``isolation_burst``
+     - Top
+     - A tenant inside its share alone, with a bursting tenant and with six
+       saturating tenants: identical records, worst-case latency
+   * - ``fault_feature``
+     - Top
+     - A row using a field outside the feature mask faults its tenant
+       alone
+   * - ``fault_partition``
+     - Top
+     - Tree-slot and leaf-range violations fault their tenant alone
+   * - ``truncated_reuse``
+     - Top
+     - A truncated message's late rows never touch the next message
    * - ``onnx-check``
      - Model
      - The reference model's class sums against onnxruntime
@@ -147,11 +174,27 @@ collected from the coverage run once it is in place.
    * - ``cp_bad_frame``
      - A frame closing bad with records of it at every pipeline stage
 
+Mutation testing
+----------------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy
+of the tree, builds it and runs the row's catching test. Only a failing
+test counts as a kill. A build error or a wall-clock time-out never does,
+while the testbench's cycle watchdog does. The 30 rows were drawn once by
+``make mutants-draw``, half of them on control lines, and later draws only
+add rows. A unit's rows run once that unit's own tests pass
+(``dv/mutants/enabled.txt``). Up to two survivors may be waived with the
+argument for their equivalence (``dv/mutants/waived.txt``). Other
+survivors are listed as known issues in ``dv/mutants/survivors.txt`` and
+in the README until a test kills them or a proof shows them equivalent.
+
 Still to be written
 -------------------
 
 These cases of the requirements and the design review have no test yet:
-the eight-tenant isolation, fairness, throughput and overload runs; prefix
-resolution a beat early; late bad frames and cancels; commit races and
-rejections; partition faults; and counters checked against the reference
+fairness over 10,000-message windows, the overload run with partly filled
+rows, isolation with a concurrent host load and with a bad frame of the
+saturating tenants, prefix resolution a beat early, a bad close timed
+against each pipeline stage, a frame of more than 256 messages,
+rate-limited tenants, and every counter checked against the reference
 model.

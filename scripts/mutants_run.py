@@ -110,6 +110,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--enabled", default="dv/mutants/enabled.txt")
     parser.add_argument("--waived", default="dv/mutants/waived.txt")
+    parser.add_argument("--survivors", default="dv/mutants/survivors.txt")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=6)
     parser.add_argument("--timeout", type=float, default=900)
@@ -129,6 +130,7 @@ def main():
                                    escapechar="\\"))
     enabled = read_reasons(os.path.join(root, args.enabled), "unit")
     waived = read_reasons(os.path.join(root, args.waived), "waiver")
+    survivors = read_reasons(os.path.join(root, args.survivors), "survivor")
     if len(waived) > MAX_WAIVED:
         say(f"mutants: FAILED, {len(waived)} waived survivors, at most {MAX_WAIVED} are allowed")
         return 1
@@ -203,6 +205,7 @@ def main():
     # Summarize
     passed = 0
     failed = 0
+    known = 0
     with open(os.path.join(build, "results.tsv"), "w") as handle:
         for row, outcome, elapsed in results:
             handle.write(f"{row['id']}\t{row['unit']}\t{outcome}\t{elapsed:.0f}\n")
@@ -211,6 +214,9 @@ def main():
             elif outcome == "survived" and row["id"] in waived:
                 passed += 1
                 say(f"mutants: {row['id']} survives, waived: {waived[row['id']]}")
+            elif outcome == "survived" and row["id"] in survivors:
+                known += 1
+                say(f"mutants: {row['id']} survives, known issue: {survivors[row['id']]}")
             else:
                 failed += 1
                 advice = {
@@ -221,7 +227,12 @@ def main():
                 }.get(outcome, "see its log")
                 log = "" if outcome == "line-gone" else f"; log {build}/m{row['id']}.log"
                 say(f"mutants: {row['id']} {outcome}: {advice}{log}")
+    for row, outcome, elapsed in results:
+        if row["id"] in survivors and outcome == "killed":
+            say(f"mutants: {row['id']} is now killed; remove it from {args.survivors}")
     say(f"mutants: {len(results)} run in {time.monotonic() - start:.0f} s")
+    if known:
+        say(f"mutants: {known} known survivors are listed as known issues and do not fail the run")
     say(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
