@@ -117,6 +117,20 @@
 
 #define UD_FAULT_ADDR(t) (UD_TENANT(t) + 0x044u)
 
+/* Fault causes */
+#define UD_FAULT_CAUSE_ROW 1u
+#define UD_FAULT_CAUSE_SLOT 2u
+#define UD_FAULT_CAUSE_LEAF 3u
+#define UD_FAULT_CAUSE_FEATURE 4u
+
+/* Commit results in STATUS */
+#define UD_COMMIT_ACCEPTED 0u
+#define UD_COMMIT_BAD_ROWS 1u
+#define UD_COMMIT_BAD_SLOTS 2u
+#define UD_COMMIT_BAD_FEATURE 4u
+#define UD_COMMIT_OVERLAP 5u
+#define UD_COMMIT_IN_FLIGHT 6u
+
 /* Tenant counters */
 #define UD_SUBSCRIBED(t) (UD_TENANT(t) + 0x080u)
 #define UD_DECISIONS(t) (UD_TENANT(t) + 0x084u)
