@@ -187,7 +187,7 @@ def main():
         if not apply(tree, row):
             shutil.rmtree(tree, ignore_errors=True)
             return row, "line-gone", 0.0
-        limit = min(args.timeout, max(180.0, 4.0 * baseline[row["test"]]))
+        limit = min(args.timeout, max(600.0, 4.0 * baseline[row["test"]]))
         outcome, elapsed = run_test(tree, row["test"], limit, os.path.join(build, f"m{row['id']}.log"))
         if outcome in ("killed", "survived"):
             shutil.rmtree(tree, ignore_errors=True)
