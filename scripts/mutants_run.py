@@ -211,6 +211,8 @@ def main():
             handle.write(f"{row['id']}\t{row['unit']}\t{outcome}\t{elapsed:.0f}\n")
             if outcome == "killed":
                 passed += 1
+                if row["id"] in survivors:
+                    say(f"mutants: {row['id']} is now killed; remove it from {args.survivors}")
             elif outcome == "survived" and row["id"] in waived:
                 passed += 1
                 say(f"mutants: {row['id']} survives, waived: {waived[row['id']]}")
@@ -227,9 +229,6 @@ def main():
                 }.get(outcome, "see its log")
                 log = "" if outcome == "line-gone" else f"; log {build}/m{row['id']}.log"
                 say(f"mutants: {row['id']} {outcome}: {advice}{log}")
-    for row, outcome, elapsed in results:
-        if row["id"] in survivors and outcome == "killed":
-            say(f"mutants: {row['id']} is now killed; remove it from {args.survivors}")
     say(f"mutants: {len(results)} run in {time.monotonic() - start:.0f} s")
     if known:
         say(f"mutants: {known} known survivors are listed as known issues and do not fail the run")

@@ -91,7 +91,7 @@ module ud_sched_tenant
   logic [1:0] lane_done;
   logic [1:0] subscribe;
   logic [1:0] fault_start;
-  logic blocked;
+  logic [1:0] wanted;
   logic flush;
   logic bad_frame;
   logic [1:0][NumContexts-1:0] lane_hit;
@@ -153,17 +153,17 @@ module ud_sched_tenant
   assign bad_frame = frame_i.valid && frame_i.bad;
   // A row fault stops the tenant from the next cycle, through the local fault flag
   assign flush = faulted_i || local_fault_q;
-  assign blocked = !enable_i || !model_valid_i || flush;
 
   for (genvar l = 0; l < 2; l++) begin : g_lane
     assign lane_start[l] = lane_i[l].valid && lane_i[l].start;
     assign lane_done[l] = lane_i[l].valid && lane_i[l].done;
-    assign subscribe[l]  = lane_start[l] && !blocked
+    // Subscribe at the message start
+    assign wanted[l] = lane_start[l] && enable_i && model_valid_i
         && desc_i[model_slot_i].type_mask[lane_i[l].mtype];
 
-    // Count a message that a faulted tenant would have taken as subscribed and dropped
-    assign fault_start[l] = lane_start[l] && enable_i && model_valid_i && flush
-        && desc_i[model_slot_i].type_mask[lane_i[l].mtype];
+    // A faulted tenant still counts the message as subscribed, and drops it
+    assign subscribe[l] = wanted[l] && !flush;
+    assign fault_start[l] = wanted[l] && flush;
 
     // Match lanes to the contexts whose messages are arriving. At most two messages are open at
     // once and their sequence numbers are consecutive, so a few low bits tell them apart.
@@ -530,7 +530,7 @@ module ud_sched_tenant
   ) u_subscribed (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .add_i  ({1'b0, subscribe[0] | fault_start[0]} + {1'b0, subscribe[1] | fault_start[1]}),
+      .add_i  ({1'b0, wanted[0]} + {1'b0, wanted[1]}),
       .pulse_o(subscribed_o)
   );
 
