@@ -91,12 +91,14 @@ def apply(tree, row):
         return False
     with open(path) as handle:
         lines = handle.read().split("\n")
+    # Take the drawn line, or the one line that still holds its text when edits above moved it
     number = int(row["line"])
-    if number > len(lines):
-        return False
-    code = lines[number - 1].split("//")[0].strip()
-    if code != row["old"]:
-        return False
+    codes = [line.split("//")[0].strip() for line in lines]
+    if number > len(lines) or codes[number - 1] != row["old"]:
+        found = [index + 1 for index, code in enumerate(codes) if code == row["old"]]
+        if len(found) != 1:
+            return False
+        number = found[0]
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     with open(path, "w") as handle:
