@@ -2,6 +2,7 @@
 
 BUILD ?= build
 VERILATOR ?= verilator
+TOP_JOBS ?= 8
 
 TOP_DIR := $(BUILD)/top
 TOP_BIN := $(TOP_DIR)/Vud_tb_top
@@ -10,7 +11,7 @@ LOG_DIR := $(BUILD)/logs
 TOP_SOURCES := $(shell find rtl dv/ref dv/tb -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
 # Low C++ optimization, because the full-size design takes a quarter of an hour at the default
-TOP_FLAGS := --binary --timing --assert -j 8 --output-groups 0 --output-split-cfuncs 1000 \
+TOP_FLAGS := --binary --timing --assert -j $(TOP_JOBS) --output-groups 0 --output-split-cfuncs 1000 \
   --timescale 1ps/1ps --x-initial unique \
   --x-assign unique --top-module ud_tb_top -Wno-fatal -Wno-lint -Wno-style \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
