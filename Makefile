@@ -41,13 +41,14 @@ ONNX_FILE := $(BUILD)/onnx_check.txt
 
 MUTANT_TIMEOUT ?= 900
 
-.PHONY: help lint test elab onnx-check onnx-run mutants mutants-draw mutants-add venv synth clean
+.PHONY: help lint test elab formal onnx-check onnx-run mutants mutants-draw mutants-add venv synth clean
 
 help:
 	@echo "Targets, run from the repository root (output under BUILD=$(BUILD)):"
 	@echo "  make lint          Verilator -Wall and slang on the shipped and reduced builds"
 	@echo "  make test          unit, model and top-level tests, then the onnxruntime check"
 	@echo "  make elab          Yosys (read_slang) elaboration: latches, loops, undriven and multiple drivers"
+	@echo "  make formal        SymbiYosys proofs under formal/, each must pass"
 	@echo "  make onnx-check    top-level random test with +ONNX_DUMP, then dv/onnx/onnx_check.py"
 	@echo "  make mutants       the mutant table dv/mutants/mutants.tsv, enabled units only"
 	@echo "  make mutants-draw  draw the 30 mutants once (refuses when the table has rows)"
@@ -71,6 +72,10 @@ test:
 # Elaboration
 elab:
 	@bash scripts/elab.sh "$(BUILD)/elab" "$(TOP)" "$(RTL_F)"
+
+# Proofs
+formal:
+	@bash scripts/formal.sh "$(BUILD)/formal"
 
 # Independent check. With ONNX_REUSE=1 the file that test-top wrote in the
 # same run is used as it is.

@@ -41,4 +41,16 @@ module ud_lowest_one #(
   assign found_o = g_level[IndexW].found[0];
   assign index_o = g_level[IndexW].index[0];
 
+`ifndef SYNTHESIS
+  // Checks
+  always_comb begin
+    a_found :
+    assert final (found_o == (bits_i != '0))
+    else $error("ud_lowest_one: found flag disagrees with the input");
+    a_lowest :
+    assert final (!found_o || (bits_i[index_o] && (bits_i & ((Width'(1) << index_o) - Width'(1))) == '0))
+    else $error("ud_lowest_one: index is not the lowest set bit");
+  end
+`endif
+
 endmodule
