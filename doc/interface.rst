@@ -230,9 +230,12 @@ A field has landed when every one of its bytes has arrived within the
 message. A valid field whose bytes extend past the message length, or past
 the point where the message was cut short, never lands, and neither does a
 field that is not valid for the message's type. A field that has not
-landed when its message ends is absent for that message. A tenant whose
-model references an absent field gets no record for that message, and
-the message is counted in ``DROP_TRUNCATED``.
+landed when its message ends is absent for that message. The fields a
+model references are those of its ``feature_mask``. A tenant whose model
+references an absent field gets no record for that message, and the
+message is counted in ``DROP_TRUNCATED``. This holds even when no node
+of the model tests that field, because a context is not scored before
+every field of its ``feature_mask`` has landed.
 
 When a message starts, the parser takes a copy of its type's 32 field
 entries and uses that copy until the message ends. A field-table write
@@ -424,11 +427,15 @@ with the sum, margin, class, fire and saturated fields zero.
 Late frame errors
 ~~~~~~~~~~~~~~~~~
 
-A record counts as sent once ``dec_tvalid`` presents it. When a frame
-closes bad, every record of that frame that was already sent is followed
-by a cancel record, and no record of that frame is presented after its
-``tlast`` beat has been taken. Messages of the frame whose records were
-not sent are dropped and counted in ``DROP_VOID``. A tenant's cancels go
+A record counts as sent once ``dec_tvalid`` presents it. A record that
+is presented stays presented until ``dec_tready`` takes it, as AXI4-Stream
+requires. When a frame closes bad, every record of that frame that was
+sent is followed by a cancel record. Take the cycle in which the ``tlast``
+beat is taken as cycle *X*. A record of the frame that is first presented
+in cycle *X*\ +2 or earlier counts as sent and is cancelled. No record of
+the frame is first presented in cycle *X*\ +3 or later. Messages of the
+frame whose records were not sent are dropped and counted in
+``DROP_VOID``. A tenant's cancels go
 out in ascending sequence order, in that tenant's own turn at the output
 and ahead of its later decisions. Cancels are not held by the tenant's
 token bucket, but they count against its ``OUT_WEIGHT``. A tenant that
@@ -446,8 +453,16 @@ carrying a message's last referenced byte is taken to the cycle in which
 ``dec_tvalid`` first presents its record, with ``dec_tready`` high. The
 last referenced byte is the last byte of the model's referenced fields to
 arrive. For a tenant whose model has up to 32 trees and fits its reserved
-share, the latency is at most 24 cycles while the other seven tenants
-saturate the block.
+share (see `Sharing the comparator array`_), the latency is at most 24
+cycles while the other seven tenants saturate the block.
+
+The other tenants saturate the block when each is subscribed by every
+message at line rate with a model larger than its share, so that each is
+backlogged, with frames that may close bad, and while the host loads
+tables of another tenant. The tenant runs alone when every other tenant
+is disabled and the host loads nothing. Its worst-case latency with the
+others saturating is at most two cycles above its worst case alone, and
+its records are the same bit for bit.
 
 Sharing the comparator array
 ----------------------------
@@ -461,32 +476,78 @@ Each bank has a wheel of 32 slots that advances one slot per cycle, and
 wheels of all banks advance together from slot 0 after reset. In each
 cycle a bank grants, in this order:
 
-#. The owner of the current slot, when it is not backlogged and has a
-   ready row in this bank.
+#. The owner of the current slot, when it has a ready row in this bank,
+   whether it is backlogged or not.
 #. Otherwise a backlogged tenant with a ready row, chosen by deficit round
    robin among backlogged tenants. Each round gives a tenant ``WEIGHT``
    rows (a weight of 0 counts as 1), and every grant costs one row.
 
 A tenant that is not backlogged is granted only in its own slots, even
-when the bank is otherwise idle. Its timing therefore never depends on
-what other tenants do. A tenant that owns no slot of a bank counts as
-backlogged on that bank.
+when the bank is otherwise idle, so its timing does not depend on what
+other tenants do. A tenant that owns no slot of a bank counts as
+backlogged on that bank. A row is ready when every field of its feature
+mask has landed in the message of the tenant's issuing context.
 
 A tenant is backlogged while its feature-vector queue holds an entry, or
 while two or more of its contexts hold messages that have fully arrived
-and still have rows to issue. Each tenant has four contexts and a
-16-entry queue. A message that finds every context busy, or older
-messages waiting, is queued. When the queue is full its oldest entry is
-dropped and counted in ``DROP_OVERFLOW``, so an overloaded tenant loses
-only its own work.
+and still have rows to issue. Each tenant has four contexts and a 16-entry queue. A
+message that finds every context busy, or older messages waiting, is
+queued. When the queue is full its oldest entry is dropped and counted in
+``DROP_OVERFLOW``, so an overloaded tenant loses only its own work.
 
-A model fits its reserved share when, in every bank and in every window
-of eight consecutive wheel slots, the tenant owns at least as many slots
-as the model has rows in that bank. The latency target is stated for such
-a model. A model stored in 64 full rows, eight per bank, meets the
-throughput target of 2,048 nodes per 64-byte message. A model set that
-leaves rows partly empty needs more rows and can overload the array at
-line rate.
+Prefix passes
+~~~~~~~~~~~~~
+
+A big-endian field whose leading bytes have arrived has a known prefix.
+When the head row of a bank waits only on fields that have landed or have
+a known prefix, its owner may compare it early, in one of its own slots,
+while it is not backlogged. This is a prefix pass. Each lane compares the
+known bytes from the most significant one and settles when they differ
+from the threshold's. When every lane of the row settles, the row is done
+and is not compared again. Otherwise its full pass follows once the row
+is ready. A row gets at most one prefix pass per message. Prefix passes
+count in ``ROWS`` and ``COMPARES`` like any grant. Results never differ
+from those of full passes.
+
+Fitting a reserved share
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The latency and isolation targets are stated for a tenant whose model
+fits its reserved share. A model fits when all of these hold:
+
+* In every bank and every window of eight consecutive wheel slots, where
+  windows wrap from slot 31 to slot 0, the tenant owns at least as many
+  slots as the rows that its subscribed messages need in that bank, over
+  the messages whose last referenced bytes arrive within any eight
+  consecutive cycles.
+* Each leaf sub-bank holds at most two of the model's trees.
+* The tenant's messages never fill its contexts, so it is never
+  backlogged.
+
+A model stored in 64 full rows, eight per bank, meets the throughput
+target of 2,048 nodes per 64-byte message. A model set that leaves rows
+partly empty needs more rows and can overload the array at line rate.
+
+Fairness
+~~~~~~~~
+
+Under oversubscription every tenant with work is backlogged, and deficit
+round robin divides the cycles that slot owners leave unused. Share is
+measured per bank over those cycles, among the backlogged tenants with a
+ready row in that bank. Each such tenant's share is within 5% of its
+weight divided by the sum of their weights, over every window of 10,000
+feed messages. When no tenant owns a wheel slot and every model spreads
+its rows evenly over the banks, the ``ROWS`` counters summed over the
+banks give the same figure.
+
+Host writes
+~~~~~~~~~~~
+
+Host writes into node rows and leaf words take cycles that their memory
+would otherwise spend idle, at most one cycle in 64 of a memory. A write
+that has waited 256 cycles takes the next cycle that the memory would
+spend on a backlogged tenant. A write never takes a cycle that a slot
+owner's grant or a tenant that is not backlogged needs.
 
 Registers
 ---------
@@ -713,7 +774,10 @@ Faults
 
 A fault stops the offending tenant alone. Its work in flight and its
 later messages are dropped and counted in ``DROP_FAULT`` until the host
-clears ``FAULT``. The first fault's cause and address are latched:
+clears ``FAULT``. Work in flight means every message of the tenant whose
+record has not yet entered its output queue, on either model, so which
+earlier messages still get their records depends on timing. Their sum
+with the drops always equals the subscribed count. The first fault's cause and address are latched:
 
 .. list-table::
    :header-rows: 1
@@ -832,9 +896,9 @@ cycle, and then clears every staging lane to invalid. Lanes you did not
 stage since the last commit are therefore written invalid.
 
 Host writes into node rows and leaf words share their memories with the
-datapath. A write waits for a cycle in which its memory is idle, so it may
-take some cycles to complete when the block is busy. It is never reordered
-with other writes of the port.
+datapath, as `Host writes`_ describes, so a write may take some cycles to
+complete when the block is busy. It is never reordered with other writes
+of the port.
 
 You must not write rows, tree entries or leaf words that a model in use
 references. The outcome of evaluation during such a write is not defined.
