@@ -41,13 +41,14 @@ ONNX_FILE := $(BUILD)/onnx_check.txt
 
 MUTANT_TIMEOUT ?= 900
 
-.PHONY: help lint test elab formal onnx-check onnx-run mutants mutants-draw mutants-add venv synth clean
+.PHONY: help lint test elab coverage formal onnx-check onnx-run mutants mutants-draw mutants-add venv synth clean
 
 help:
 	@echo "Targets, run from the repository root (output under BUILD=$(BUILD)):"
 	@echo "  make lint          Verilator -Wall and slang on the shipped and reduced builds"
 	@echo "  make test          unit, model and top-level tests, then the onnxruntime check"
 	@echo "  make elab          Yosys (read_slang) elaboration: latches, loops, undriven and multiple drivers"
+	@echo "  make coverage      top-level tests with line coverage; 90% of RTL lines and branches"
 	@echo "  make formal        SymbiYosys proofs under formal/, each must pass"
 	@echo "  make onnx-check    top-level random test with +ONNX_DUMP, then dv/onnx/onnx_check.py"
 	@echo "  make mutants       the mutant table dv/mutants/mutants.tsv, enabled units only"
@@ -72,6 +73,15 @@ test:
 # Elaboration
 elab:
 	@bash scripts/elab.sh "$(BUILD)/elab" "$(TOP)" "$(RTL_F)"
+
+# Coverage of the RTL by a set of top-level tests
+COV_TESTS ?= smoke:1 fields:1 ties:1 depth:1 dr1_back_to_back:1 random_line_rate:1 latency:1 \
+  reset:1 truncated:1 bad_frame:1 commit_reject:1 commit_race:1 throughput:1 isolation_burst:1 \
+  fault_feature:1 truncated_reuse:1 fault_partition:1
+coverage:
+	@rm -rf $(BUILD)/logs-cov
+	@$(MAKE) --no-print-directory -f dv/tb/tb.mk test-top BUILD=$(BUILD) COVERAGE=1 TOP_TESTS="$(COV_TESTS)"
+	@$(PYTHON) scripts/coverage_report.py --logs $(BUILD)/logs-cov --out $(BUILD)/coverage
 
 # Proofs
 formal:

@@ -4,14 +4,24 @@ BUILD ?= build
 VERILATOR ?= verilator
 TOP_JOBS ?= 8
 
+# With COVERAGE=1 the model is built with line and user coverage in its own folder, and every
+# test writes its coverage data next to its log
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+TOP_DIR := $(BUILD)/top-cov
+LOG_DIR := $(BUILD)/logs-cov
+COV_FLAGS := --coverage-line --coverage-user
+else
 TOP_DIR := $(BUILD)/top
-TOP_BIN := $(TOP_DIR)/Vud_tb_top
 LOG_DIR := $(BUILD)/logs
+COV_FLAGS :=
+endif
+TOP_BIN := $(TOP_DIR)/Vud_tb_top
 
 TOP_SOURCES := $(shell find rtl dv/ref dv/tb -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
 # Low C++ optimization, because the full-size design takes a quarter of an hour at the default
-TOP_FLAGS := --binary --timing --assert -j $(TOP_JOBS) --output-groups 0 --output-split-cfuncs 1000 \
+TOP_FLAGS := --binary --timing --assert $(COV_FLAGS) -j $(TOP_JOBS) --output-groups 0 --output-split-cfuncs 1000 \
   --timescale 1ps/1ps --x-initial unique \
   --x-assign unique --top-module ud_tb_top -Wno-fatal -Wno-lint -Wno-style \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
@@ -41,6 +51,7 @@ test-top: build-top
 	for entry in $(TOP_TESTS); do \
 	  name=$${entry%%:*}; rest=$${entry#*:}; seed=$${rest%%:*}; extra=""; \
 	  case $$entry in *:onnx) extra="+ONNX_DUMP=$(BUILD)/onnx_check.txt";; esac; \
+	  if [ $(COVERAGE) = 1 ]; then extra="$$extra +verilator+coverage+file+$(LOG_DIR)/$$name-$$seed.dat"; fi; \
 	  log=$(LOG_DIR)/$$name-$$seed.log; \
 	  echo "running $$name seed $$seed $$extra"; \
 	  if $(TOP_BIN) +TEST=$$name +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
