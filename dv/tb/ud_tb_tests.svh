@@ -37,6 +37,12 @@ class ud_tb_tests;
       "fault_feature": test_fault_feature();
       "truncated_reuse": test_truncated_reuse();
       "fault_partition": test_fault_partition();
+      "fairness_equal": test_fairness_equal();
+      "fairness_weighted": test_fairness_weighted();
+      "overload_partial": test_overload_partial();
+      "isolation_load": test_isolation_load();
+      "throughput_eight": test_throughput_eight();
+      "throughput_four": test_throughput_four();
       default: env.log.error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1064,4 +1070,5 @@ class ud_tb_tests;
   endtask
 
   `include "ud_tb_tests_sharing.svh"
+  `include "ud_tb_tests_fairness.svh"
 endclass
