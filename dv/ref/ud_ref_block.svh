@@ -141,6 +141,16 @@ class ud_ref;
   int unsigned void_records[8];
   int unsigned void_truncated[8];
 
+  // Messages dropped because the tenant was faulted, and the rows and lanes of evaluated work.
+  // Rows of drops that may end part way (absent field, fault) are only bounded from above.
+  int unsigned fault_drops[8];
+  longint unsigned rows_decided[8];
+  longint unsigned lanes_decided[8];
+  longint unsigned rows_void[8];
+  longint unsigned lanes_void[8];
+  longint unsigned rows_partial[8];
+  longint unsigned lanes_partial[8];
+
   // Independent-check log
   bit onnx_log;
   ud_vec_rec vec_log[$];
@@ -171,6 +181,13 @@ class ud_ref;
       drop_truncated[t] = 0;
       void_records[t] = 0;
       void_truncated[t] = 0;
+      fault_drops[t] = 0;
+      rows_decided[t] = 0;
+      lanes_decided[t] = 0;
+      rows_void[t] = 0;
+      lanes_void[t] = 0;
+      rows_partial[t] = 0;
+      lanes_partial[t] = 0;
     end
     out_of_frame = 1'b1;
     seq = 0;
@@ -219,6 +236,46 @@ class ud_ref;
 
   function void commit(int tenant);
     commit_pending[tenant] = 1'b1;
+  endfunction
+
+  // Result code of a commit of the shadow slot, from the descriptor, partition and field table
+  function int commit_result(int tenant, bit shadow_in_flight);
+    ud_model shadow;
+    ud_model active;
+    int code;
+    shadow = desc[tenant][shadow_slot(tenant)];
+    active = active_model(tenant);
+    if (shadow == null) return 0;
+    code = 7;
+    for (int b = 0; b < 8; b++) begin
+      int first;
+      int count;
+      bit [15:0] trees;
+      first = shadow.row_first[b] & 'h1F;
+      count = shadow.row_count[b] & 'h3F;
+      trees = shadow.tree_mask[b];
+      if (count > 0 &&
+          (first < part_row_lo[tenant] || first + count - 1 > part_row_hi[tenant] ||
+           first + count - 1 > 31) && code > 1)
+        code = 1;
+      for (int s = 0; s < 16; s++)
+      if (trees[s] && (s < part_slot_lo[tenant] || s > part_slot_hi[tenant]) && code > 2) code = 2;
+      if (active != null) begin
+        int active_first;
+        int active_count;
+        active_first = active.row_first[b] & 'h1F;
+        active_count = active.row_count[b] & 'h3F;
+        if (count > 0 && active_count > 0 && first <= active_first + active_count - 1 &&
+            active_first <= first + count - 1 && code > 5)
+          code = 5;
+        if ((trees & active.tree_mask[b]) != 0 && code > 5) code = 5;
+      end
+    end
+    for (int f = 0; f < 32; f++)
+    for (int y = 0; y < 16; y++)
+    if (shadow.feature_mask[f] && shadow.type_mask[y] && !fields[y][f][12] && code > 4) code = 4;
+    if (shadow_in_flight && code > 6) code = 6;
+    return (code == 7) ? 0 : code;
   endfunction
 
   function int shadow_slot(int tenant);
@@ -420,7 +477,13 @@ class ud_ref;
       for (int t = 0; t < 8; t++) begin
         ud_model m;
         m = active_model(t);
-        if (!enabled[t] || fault_latched[t] || m == null || !m.type_mask[int'(kind[3:0])]) continue;
+        if (!enabled[t] || m == null || !m.type_mask[int'(kind[3:0])]) continue;
+        if (fault_latched[t]) begin
+          fault_drops[t]++;
+          rows_partial[t] += 64'(m.row_total());
+          lanes_partial[t] += 64'(m.lane_total());
+          continue;
+        end
         subscribed[t]++;
         evaluate(t, m, payload, pos, stop, entries, int'(kind[3:0]), index, bad, recs);
       end
@@ -459,6 +522,8 @@ class ud_ref;
       if (!entries[f][12] || end_byte > stop) begin
         if (bad) void_truncated[tenant]++;
         else drop_truncated[tenant]++;
+        rows_partial[tenant] += 64'(m.row_total());
+        lanes_partial[tenant] += 64'(m.lane_total());
         return;
       end
       keys[f] = ud_extract_key(payload, first, entries[f]);
@@ -505,8 +570,15 @@ class ud_ref;
     rec.frame_bad = bad;
     rec.sums = sums;
     recs.push_back(rec);
-    if (bad) void_records[tenant]++;
-    else decisions[tenant]++;
+    if (bad) begin
+      void_records[tenant]++;
+      rows_void[tenant] += 64'(m.row_total());
+      lanes_void[tenant] += 64'(m.lane_total());
+    end else begin
+      decisions[tenant]++;
+      rows_decided[tenant] += 64'(m.row_total());
+      lanes_decided[tenant] += 64'(m.lane_total());
+    end
 
     // Log the vector for the independent check
     if (onnx_log) begin

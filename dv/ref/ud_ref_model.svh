@@ -599,6 +599,22 @@ class ud_model;
     return last;
   endfunction
 
+  // Rows granted and valid lanes compared for one fully evaluated message
+  function int row_total();
+    int n;
+    n = 0;
+    for (int b = 0; b < 8; b++) n += row_count[b];
+    return n;
+  endfunction
+
+  function int lane_total();
+    int n;
+    n = 0;
+    for (int b = 0; b < 8; b++)
+    foreach (bank_rows[b][r]) for (int l = 0; l < 32; l++) if (bank_rows[b][r].lane[l][63]) n++;
+    return n;
+  endfunction
+
   // Number of threshold nodes in the model
   function int node_count();
     int n;

@@ -37,6 +37,13 @@ class ud_tb_tests;
       "fault_feature": test_fault_feature();
       "truncated_reuse": test_truncated_reuse();
       "fault_partition": test_fault_partition();
+      "commit_codes": test_commit_codes();
+      "write_guard": test_write_guard();
+      "commit_type_race": test_commit_type_race();
+      "host_load": test_host_load();
+      "counters": test_counters();
+      "bucket": test_bucket();
+      "reset_apb_setup": test_reset_apb_setup();
       default: env.log.error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -615,6 +622,7 @@ class ud_tb_tests;
   task test_reset();
     ud_field_table table_ = new();
     ud_model model;
+    ud_model next_model;
     bytes_t messages[$];
     bytes_t long_payload;
     int types[$];
@@ -623,18 +631,25 @@ class ud_tb_tests;
     bit [1:0] resp;
     bit slverr;
     longint unsigned leaf_data[$];
+    longint unsigned leaf_addr;
 
-    budget(400000);
+    budget(50000);
     bring_up();
     table_.randomize_table(rng, 100);
 
-    // Phase 1 traffic with a long frame in the middle
-    for (int phase = 1; phase <= 2; phase++) begin
+    // Three phases of traffic, each reloaded after a reset in mid-traffic
+    for (int phase = 1; phase <= 3; phase++) begin
       env.log.info($sformatf("phase %0d: load and traffic", phase));
       setup_single(t, table_);
-      model = new();
-      model.generate_random(rng, table_, t, 0, 16, 5, 0, 31, 0, 15, 0, 511, 1'b0);
-      install(model, table_);
+      if (phase == 1) begin
+        model = new();
+        model.generate_random(rng, table_, t, 0, 16, 5, 0, 31, 0, 15, 0, 511, 1'b0);
+        install(model, table_);
+      end else begin
+        // The leaf word written in the first cycle after the reset is not loaded again
+        model = next_model;
+        control_install_except(model, table_, leaf_addr);
+      end
       types.delete();
       for (int y = 0; y < NumTypes; y++) if (model.type_mask[y]) types.push_back(y);
       messages.delete();
@@ -644,44 +659,121 @@ class ud_tb_tests;
       end
       env.sink.ready_pct = 80;
       env.send_messages(messages);
-      if (phase == 2) break;
+      if (phase == 3) break;
 
-      // Reset while the long frame is on the wire
-      long_payload.delete();
-      for (int i = 0; i < MaxPayload; i++) long_payload.push_back(rng.next_byte());
+      // Next model, with a depth-0 tree whose leaf word is written in the first cycle after reset
+      next_model = new();
+      next_model.generate_random(rng, table_, t, 0, 16, 5, 0, 31, 0, 15, 0, 511, 1'b0);
       begin
-        ud_tb_frame frame = env.send_frame(long_payload);
-        while (frame.beat_cycle.size() < 20) @(posedge env.vif.clk);
+        ud_tree tree = next_model.add_tree(8 * 2 + 7, 0, 0);
+        longint unsigned old_addr[$];
+        longint unsigned old_data[$];
+        shortint value = shortint'(rng.irange(-30000, 30000));
+        void'(next_model.layout(table_, 0, 31, 0, 511, rng));
+        leaf_addr = LoadLeaf + 64'(8 * (512 * (2 * tree.bank() + tree.sub_bank()) + tree.leaf_base));
+        model.axi_writes(old_addr, old_data);
+        foreach (old_addr[i])
+        if (old_addr[i] == leaf_addr) value = shortint'(old_data[i] ^ 64'h5A5A);
+        tree.set_leaf(1, value);
+        leaf_data.delete();
+        leaf_data.push_back(64'(16'(value)));
+        env.log.info(
+            $sformatf(
+            "leaf word 0x%05h of the next model gets %0d in the first cycle", leaf_addr, value));
       end
-      env.feed.flush();
-      env.log.info($sformatf("phase 1: %0d records before reset", env.sink.records));
-      env.assert_reset();
-      repeat (rng.range(3, 10)) @(posedge env.vif.clk);
 
-      // Release, with an APB write, an AXI burst and a feed beat in the first cycle
-      leaf_data.push_back(64'h0000_0000_0000_1234);
-      fork
-        env.release_reset();
-        env.host.apb_write(RegIrqMask, 32'h0000_00A5, slverr);
-        env.host.axi_burst(LoadLeaf + 64'(8 * 3), leaf_data, 1'b0, resp);
+      if (phase == 1) begin
+        // Reset while a long frame is on the wire
+        long_payload.delete();
+        for (int i = 0; i < MaxPayload; i++) long_payload.push_back(rng.next_byte());
         begin
-          @(posedge env.vif.clk);
-          @(posedge env.vif.clk);
-          env.log.check(env.vif.feed_tvalid === 1'b1 && env.vif.rst_n === 1'b1,
-                        "no feed beat in the first cycle after reset");
+          ud_tb_frame frame = env.send_frame(long_payload);
+          while (frame.beat_cycle.size() < 20) @(posedge env.vif.clk);
         end
-      join
-      env.log.info("reset released with APB, AXI and feed active in its first cycle");
-      env.log.check(!slverr, "APB write in the first cycle after reset refused");
-      env.log.check(resp == 2'b00, $sformatf(
-                    "AXI burst in the first cycle after reset answered %0d", resp));
-      env.note_sync_frame();
-      env.feed.wait_idle();
+        env.feed.flush();
+        env.log.info($sformatf("phase 1: %0d records before reset", env.sink.records));
+        env.assert_reset();
+        repeat (rng.range(3, 10)) @(posedge env.vif.clk);
+
+        // Release, with an APB write, an AXI burst and a feed beat in the first cycle
+        fork
+          env.release_reset();
+          env.host.apb_write(RegIrqMask, 32'h0000_00A5, slverr);
+          env.host.axi_burst(leaf_addr, leaf_data, 1'b0, resp);
+          begin
+            @(posedge env.vif.clk);
+            @(posedge env.vif.clk);
+            env.log.check(env.vif.feed_tvalid === 1'b1 && env.vif.rst_n === 1'b1,
+                          "no feed beat in the first cycle after reset");
+          end
+        join
+        env.log.info("reset released with APB, AXI and feed active in its first cycle");
+        env.log.check(!slverr, "APB write in the first cycle after reset refused");
+        env.log.check(resp == 2'b00, $sformatf(
+                      "AXI burst in the first cycle after reset answered %0d", resp));
+        env.note_sync_frame();
+        env.feed.wait_idle();
+        env.expect_reg(RegIrqMask, 32'h0000_00A5, "IRQ_MASK written in the first cycle");
+        env.host.write(RegIrqMask, 0);
+      end else begin
+        ud_tb_frame frame;
+        ud_tb_frame after;
+        bytes_t payload;
+        longint unsigned last_cycle;
+        bit tlast_taken;
+
+        // Reset so that a frame's tlast beat is taken in the first cycle after it
+        long_payload.delete();
+        for (int i = 0; i < 40 * FeedBytes; i++) long_payload.push_back(rng.next_byte());
+        frame = env.send_frame(long_payload);
+        while (frame.beat_cycle.size() < 20) @(posedge env.vif.clk);
+        env.feed.flush();
+        env.log.info($sformatf("phase 2: %0d records before reset", env.sink.records));
+        env.assert_reset();
+
+        // The frame after it is parsed from its first beat
+        env.note_sync_frame();
+        for (int m = 0; m < 3; m++) begin
+          bytes_t message = built_message(table_, null, types[0], 64);
+          foreach (message[i]) payload.push_back(message[i]);
+        end
+        after = env.send_frame(payload);
+        last_cycle = frame.beat_cycle[0] + 64'(frame.beats() - 1);
+        @(posedge env.vif.clk);
+        while (env.vif.cycle + 2 < last_cycle) @(posedge env.vif.clk);
+
+        // APB read, AXI burst and the tlast beat in the first cycle
+        fork
+          env.release_reset();
+          env.host.apb_read(RegIrqMask, data, slverr);
+          env.host.axi_burst(leaf_addr, leaf_data, 1'b0, resp);
+          begin
+            @(posedge env.vif.clk);
+            @(posedge env.vif.clk);
+            tlast_taken = env.vif.rst_n === 1'b1 && env.vif.feed_tvalid === 1'b1 &&
+                env.vif.feed_tlast === 1'b1 && env.vif.cycle == last_cycle;
+          end
+        join
+        env.log.info(
+            "reset released with the tlast beat, an APB read and an AXI burst in its first cycle");
+        env.log.check(tlast_taken,
+                      "testbench: the tlast beat was not in the first cycle after reset");
+        env.log.check(
+            !slverr && data == 0, $sformatf(
+            "APB read of IRQ_MASK in the first cycle after reset: 0x%08h, pslverr %0b", data, slverr
+            ));
+        env.log.check(resp == 2'b00, $sformatf(
+                      "AXI burst in the first cycle after reset answered %0d", resp));
+        env.feed.wait_idle();
+        env.expect_reg(RegFrames, env.reference.frames,
+                       "FRAMES after the frame that followed reset");
+        env.expect_reg(RegMessages, env.reference.messages,
+                       "MESSAGES after the frame that followed reset");
+        env.log.check(env.reference.frames == 1 && env.reference.messages == 3,
+                      "testbench: the reference did not parse the frame after reset");
+      end
 
       // Check the state that reset clears
-      env.expect_reg(RegIrqMask, 32'h0000_00A5, "IRQ_MASK written in the first cycle");
-      env.expect_reg(RegFrames, 0, "FRAMES after reset");
-      env.expect_reg(RegMessages, 0, "MESSAGES after reset");
       env.expect_reg(env.tenant_reg(t, TenSubscribed), 0, "SUBSCRIBED after reset");
       env.expect_reg(env.tenant_reg(t, TenCtrl), 0, "CTRL after reset");
       env.read_reg(env.tenant_reg(t, TenStatus), data);
@@ -689,7 +781,10 @@ class ud_tb_tests;
                     "STATUS after reset 0x%08h, expected model valid 0, active slot 1", data));
       env.expect_reg(env.tenant_reg(t, DescTypeMask + TenDescBase), 0, "TYPE_MASK after reset");
       env.expect_reg(RegFieldBase, 0, "FIELD[0][0] after reset");
-      env.host.write(RegIrqMask, 0);
+      if (phase == 1) begin
+        env.expect_reg(RegFrames, 0, "FRAMES after reset");
+        env.expect_reg(RegMessages, 0, "MESSAGES after reset");
+      end
     end
     finish_traffic('{t});
   endtask
@@ -1064,4 +1159,5 @@ class ud_tb_tests;
   endtask
 
   `include "ud_tb_tests_sharing.svh"
+  `include "ud_tb_tests_control.svh"
 endclass
