@@ -53,7 +53,7 @@ help:
 	@echo "  make mutants-draw  draw the 30 mutants once (refuses when the table has rows)"
 	@echo "  make mutants-add COUNT=n  append n newly drawn rows to the table"
 	@echo "  make venv          Python environment with onnx and onnxruntime in $(VENV)"
-	@echo "  make synth         Yosys to ASAP7 and OpenSTA, every unit at full size, then the reduced top"
+	@echo "  make synth         Yosys to ASAP7, repair, OpenSTA: every unit at full size (one bank of ud_cmp), then the reduced top"
 	@echo "  make clean         remove $(BUILD)"
 	@echo "Expected test fragments: $(FRAGMENTS_EXPECTED)"
 	@echo "Known failing tests: $(KNOWN_ISSUES)"
@@ -108,8 +108,11 @@ mutants-add:
 	@test -n "$(COUNT)" || { echo "mutants-add: give COUNT=n"; exit 1; }
 	@$(PYTHON) scripts/mutants_draw.py --build "$(BUILD)/mutants-draw" --count $(COUNT) --add
 
-# Synthesis and timing at full size, unit by unit, then the reduced top
-SYNTH_TOPS ?= ud_ingress ud_sched ud_cmp ud_leafvec ud_score ud_decide ud_egress ud_regs
+# Synthesis and timing at full size, unit by unit, then the reduced top. The
+# comparator array is timed as one full-size bank (ud_cmp_bank as bank 0, with
+# the vectors of all eight tenants), because its eight banks are identical and
+# the whole array, over 900,000 cells, takes too long to synthesize and time here.
+SYNTH_TOPS ?= ud_ingress ud_sched ud_cmp_bank ud_leafvec ud_score ud_decide ud_egress ud_regs
 
 synth:
 	@failed=0; \

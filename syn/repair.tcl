@@ -1,43 +1,41 @@
-# Uppsala-DTE timing after electrical repair, before placement
+# Uppsala-DTE electrical repair before placement
 set top $::env(TOP)
 set out $::env(OUT)
 set platform $::env(FLOW_HOME)/platforms/asap7
 
-# Read the cells, macros and corners
+# Read the cells and macros at the slow corner
 read_lef $platform/lef/asap7_tech_1x_201209.lef
 read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
 foreach macro {fakeram_32x46 fakeram_512x8 fakeregfile_32x46} {
   read_lef $platform/lef/$macro.lef
 }
-define_corners wc bc
 foreach lib [concat $::env(WC_LIBS) $::env(MACRO_LIBS)] {
-  read_liberty -corner wc $lib
-}
-foreach lib [concat $::env(BC_LIBS) $::env(MACRO_LIBS)] {
-  read_liberty -corner bc $lib
+  read_liberty $lib
 }
 
-# Read netlist and constraints
+# Read the netlist
 read_verilog $out/netlist.v
 link_design $top
-read_sdc $::env(SYN_DIR)/ud.sdc
 source $platform/setRC.tcl
-
-# Buffer high fanout and slew; wires count as zero length before placement
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Resize and buffer against the Liberty slew, capacitance and fanout limits.
+# Only the clock is read, because this repair needs no arrival times, and the
+# input delays of a wide unit make the search slow (see sta.tcl).
+set clock_port [get_ports -quiet clk]
+if {[llength $clock_port] == 0} {
+  set clock_port [get_ports clk_i]
+}
+create_clock -name clk -period 2560 $clock_port
+puts "repair: electrical repair, wires count as zero length before placement"
 repair_design
 
 # Resize and buffer setup paths on request
 if {[info exists ::env(REPAIR_TIMING)] && $::env(REPAIR_TIMING)} {
+  puts "repair: setup repair against the full constraints"
+  read_sdc $::env(SYN_DIR)/ud.sdc
   repair_timing -setup -skip_pin_swap
 }
 
-# Report setup at the slow corner
-puts "repair: setup at the slow corner"
-report_checks -path_delay max -scenes wc -group_path_count 1 -fields {fanout} -digits 1
-puts "repair: worst setup slack (wc)"
-report_checks -path_delay max -scenes wc -format slack_only -digits 1
-report_tns -max -digits 1
-puts "repair: worst setup endpoints"
-report_checks -path_delay max -scenes wc -group_path_count 30 -endpoint_path_count 1 \
-  -unique_paths_to_endpoint -format end -digits 1
+write_verilog $out/netlist_repaired.v
+puts "repair: wrote $out/netlist_repaired.v"

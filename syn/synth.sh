@@ -30,6 +30,7 @@ for macro in fakeram_32x46 fakeram_512x8 fakeregfile_32x46; do
   macro_libs+=" $nldm/$macro.lib"
 done
 export TOP=$top OUT=$(cd "$out" && pwd) DEFINES=$defines SYN_DIR=$syn_dir RTL_F=rtl/ud.f
+rm -f "$OUT/netlist_repaired.v"
 export WC_LIBS=$wc_libs BC_LIBS=$bc_libs MACRO_LIBS=$macro_libs
 
 # Synthesize
@@ -39,16 +40,49 @@ cd "$repo"
 yosys -q -l "$OUT/yosys.log" -c "$syn_dir/synth.tcl" >/dev/null
 echo "synth: $top synthesized in $((SECONDS - start)) s"
 
-# Time
-sta -no_init -exit "$syn_dir/sta.tcl" 2>&1 | grep -v "^Warning 1111" >"$OUT/sta.log"
-echo "synth: $top timed, report in $OUT/sta.log"
-
-# Repair fanout in OpenROAD and time again on request (REPAIR=1, REPAIR_TIMING=1)
-if [ "${REPAIR:-0}" = 1 ]; then
+# Repair slew and capacitance in OpenROAD, unless REPAIR=0, then time the netlist
+netlist=$OUT/netlist.v
+if [ "${REPAIR:-1}" = 1 ]; then
+  start=$SECONDS
   openroad -no_init -exit "$syn_dir/repair.tcl" 2>&1 | grep -v "STA-1111" >"$OUT/repair.log"
-  repaired=$(awk '/worst setup slack/ { f = 1 } f && /^clk / { print $2; exit }' "$OUT/repair.log")
-  echo "synth: $top setup slack after repair ${repaired:-?} ps (WC), report in $OUT/repair.log"
+  test -s "$OUT/netlist_repaired.v" || { echo "synth: $top repair wrote no netlist, see $OUT/repair.log"; exit 1; }
+  netlist=$OUT/netlist_repaired.v
+  echo "synth: $top repaired in $((SECONDS - start)) s, $(grep -E "RSZ-00(39|38|40)" "$OUT/repair.log" |
+    sed 's/.*\] //' | tr '\n' ' ')"
 fi
+start=$SECONDS
+NETLIST=$netlist sta -no_init -exit "$syn_dir/sta.tcl" 2>&1 | grep --line-buffered -v "^Warning 1111" |
+  tee "$OUT/sta.log" | { grep --line-buffered "^sta: group" || true; } | sed -u "s/^sta:/synth: $top/"
+echo "synth: $top timed in $((SECONDS - start)) s, report in $OUT/sta.log"
+
+# Sum the generic gates of every submodule, by module and instance name
+awk '
+  /^=== design hierarchy ===/ { exit }
+  /^=== / { name = $2; next }
+  / cells$/ && name != "" {
+    module = name; sub(/\$.*/, "", module)
+    instance = name; sub(/.*\./, "", instance); gsub(/\[[0-9]+\]/, "", instance)
+    if (instance == name) instance = "(top)"
+    key = module " " instance; count[key]++; local[key] += $1; name = ""
+  }
+  END { for (key in count) print key, count[key], local[key] }' "$OUT/submodules.txt" |
+  sort -k4,4nr | awk '
+    BEGIN { printf "%-24s %-20s %9s %10s\n", "module", "instance", "instances", "gates" }
+    { printf "%-24s %-20s %9d %10d\n", $1, $2, $3, $4; total += $4 }
+    END { printf "%-24s %-20s %9s %10d\n", "total", "", "", total }' >"$OUT/submodules_summary.txt"
+awk '
+  /^=== design hierarchy ===/ { exit }
+  /^=== / { name = $2; next }
+  / cells$/ && name != "" {
+    path = name; sub(/^[^$]*\$?/, "", path); split(path, part, ".")
+    child = (part[2] == "") ? "(top)" : part[2]; gsub(/\[[0-9]+\]/, "", child)
+    local[child] += $1; name = ""
+  }
+  END { for (child in local) print child, local[child] }' "$OUT/submodules.txt" |
+  sort -k2,2nr | awk '
+    BEGIN { printf "\n%-24s %10s\n", "child instance", "gates" }
+    { printf "%-24s %10d\n", $1, $2 }' >>"$OUT/submodules_summary.txt"
+echo "synth: $top generic gates per submodule in $OUT/submodules_summary.txt"
 
 # Summarize
 cells=$(awk '/cells$/ && !c { print $1; c = 1 }' "$OUT/stat.txt")

@@ -8,15 +8,30 @@ set macro_libs $::env(MACRO_LIBS)
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # Read cells and macros as black boxes
-foreach lib [concat $libs $macro_libs] {
-  read_liberty -lib $lib
+proc read_cells {libs} {
+  foreach lib $libs {
+    read_liberty -lib $lib
+  }
 }
 
 # Read the design
-read_slang -D SYNTHESIS -D UD_RAM_MACROS {*}$::env(DEFINES) --ignore-assertions \
-  -f $::env(RTL_F) --top $top
-setattr -unset init
-hierarchy -check -top $top
+proc read_design {top args} {
+  read_slang -D SYNTHESIS -D UD_RAM_MACROS {*}$::env(DEFINES) --ignore-assertions \
+    {*}$args -f $::env(RTL_F) --top $top
+  setattr -unset init
+  hierarchy -check -top $top
+}
+
+# Count generic gates per submodule on a copy that keeps the hierarchy
+read_cells [concat $libs $macro_libs]
+read_design $top --best-effort-hierarchy
+synth -top $top -noabc -run :check
+tee -o $out/submodules.txt stat -top $top
+design -reset
+
+# Read the flat design again
+read_cells [concat $libs $macro_libs]
+read_design $top
 
 # Run coarse synthesis and list the memories left to flops
 synth -top $top -flatten -noabc -run :fine \

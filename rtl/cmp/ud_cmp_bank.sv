@@ -23,6 +23,7 @@ module ud_cmp_bank
     output ud_fault_t                                    fault_o
 );
 
+  localparam int unsigned KeyBytes = KeyW / 8;
   localparam int unsigned WaitW = 8;
   localparam int unsigned SpacingW = 6;
   localparam logic [WaitW-1:0] WaitLimit = '1;
@@ -33,8 +34,6 @@ module ud_cmp_bank
     logic               valid;
     logic [TenantW-1:0] tenant;
     logic [CtxW-1:0]    ctx;
-    logic               port;
-    logic               slot;
     logic               prefix;
     logic [RowW-1:0]    row;
     logic               row_ok;
@@ -83,10 +82,15 @@ module ud_cmp_bank
   logic         [     RowW-1:0]                ram_addr;
   ud_node_t     [ NumLanes-1:0]                ram_rdata;
 
-  stage_read_t                                 read_q;
-  ud_row_hdr_t                                 read_hdr_q;
   ud_fvec_t                                    vec;
   logic         [NumFields-1:0]                feature_mask;
+  logic         [NumFields-1:0][ KeyBytes-1:0] byte_known;
+
+  stage_read_t                                 read_q;
+  ud_row_hdr_t                                 read_hdr_q;
+  logic         [NumFields-1:0][     KeyW-1:0] key_q;
+  logic         [NumFields-1:0][ KeyBytes-1:0] byte_known_q;
+  logic         [NumFields-1:0]                allowed_q;
   logic         [ RowTrees-1:0]                hdr_valid;
   logic         [ NumLanes-1:0]                lane_feature_fault;
   lane_result_t [ NumLanes-1:0]                lane_result;
@@ -100,7 +104,7 @@ module ud_cmp_bank
   logic         [ RowTrees-1:0][NumLeaves-1:0] tree_clear;
   logic                                        row_resolved;
 
-  // Cycle g: partition check and RAM read
+  // Cycle g: partition check, RAM read and operand select
 
   assign part = part_i[grant_i.tenant];
   assign hdr_read = hdr_q[grant_i.row];
@@ -136,18 +140,17 @@ module ud_cmp_bank
     end
   end
 
-  // Claim the RAM after 256 cycles lost to grants
+  // Claim the RAM after 256 cycles lost to grants and hold the claim until the write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q  <= '0;
       claim_q <= 1'b0;
-    end else begin
-      claim_q <= wr_blocked && (wait_q == WaitLimit);
-      if (!wr_blocked) begin
-        wait_q <= '0;
-      end else begin
-        wait_q <= wait_q + 1'b1;
-      end
+    end else if (wr_en || !wr_pending) begin
+      wait_q  <= '0;
+      claim_q <= 1'b0;
+    end else if (wr_blocked && !claim_q) begin
+      wait_q  <= wait_q + 1'b1;
+      claim_q <= wait_q == WaitLimit;
     end
   end
 
@@ -186,8 +189,6 @@ module ud_cmp_bank
           valid: grant_i.valid,
           tenant: grant_i.tenant,
           ctx: grant_i.ctx,
-          port: grant_i.port,
-          slot: grant_i.slot,
           prefix: grant_i.prefix,
           row: grant_i.row,
           row_ok: row_ok,
@@ -196,22 +197,16 @@ module ud_cmp_bank
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (grant_i.valid) begin
-      read_hdr_q <= hdr_read;
-    end
-  end
-
-  // Cycle g+1: operand select and compare
-
-  // Select the tagged vector and the model's feature mask
+  // Select the granted vector and the model's feature mask beside the RAM read. The
+  // scheduler grants a row only once its fields are in the vector, so the vector of
+  // cycle g compares exactly as the one of cycle g+1 would.
   ud_cmp_mux #(
       .Ways (2 * NumTenants),
       .Width($bits(ud_fvec_t)),
       .SelW (TenantW + 1)
   ) u_vec_mux (
       .data_i(opvec_i),
-      .sel_i ({read_q.tenant, read_q.port}),
+      .sel_i ({grant_i.tenant, grant_i.port}),
       .data_o(vec)
   );
 
@@ -221,9 +216,27 @@ module ud_cmp_bank
       .SelW (TenantW + 1)
   ) u_mask_mux (
       .data_i(feature_mask_i),
-      .sel_i ({read_q.tenant, read_q.slot}),
+      .sel_i ({grant_i.tenant, grant_i.slot}),
       .data_o(feature_mask)
   );
+
+  // Mark the bytes known from the top, a landed key counting as fully known
+  for (genvar f = 0; f < NumFields; f++) begin : g_known
+    for (genvar i = 0; i < KeyBytes; i++) begin : g_byte
+      assign byte_known[f][i] = vec.landed[f] || (32'(vec.known[f]) >= KeyBytes - i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant_i.valid) begin
+      read_hdr_q   <= hdr_read;
+      key_q        <= vec.key;
+      byte_known_q <= byte_known;
+      allowed_q    <= feature_mask;
+    end
+  end
+
+  // Cycle g+1: field select and compare
 
   for (genvar k = 0; k < RowTrees; k++) begin : g_hdr_valid
     assign hdr_valid[k] = read_hdr_q[k].valid;
@@ -236,8 +249,9 @@ module ud_cmp_bank
     logic lane_resolved;
 
     ud_cmp_lane u_lane (
-        .vec_i          (vec),
-        .feature_mask_i (feature_mask),
+        .key_i          (key_q),
+        .byte_known_i   (byte_known_q),
+        .allowed_i      (allowed_q),
         .node_i         (ram_rdata[l]),
         .tree_valid_i   (hdr_valid),
         .valid_o        (lane_valid),
@@ -390,13 +404,15 @@ module ud_cmp_bank
       ram_we |-> 32'(since_write_q) >= 32'(SpacingCycles))
   else $error("ud_cmp_bank %0d: host writes closer than 64 cycles", Bank);
 
-  a_claim_idles_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) host_claim_o |=> !grant_i.valid)
-  else $error("ud_cmp_bank %0d: grant in the cycle after a host claim", Bank);
-
   a_claim_writes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) host_claim_o && !ram_we |=> ram_we)
-  else $error("ud_cmp_bank %0d: claimed cycle without a host write", Bank);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) host_claim_o && !grant_i.valid |-> ram_we)
+  else $error("ud_cmp_bank %0d: claimed cycle without a grant or a host write", Bank);
+
+  a_claim_ends_with_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) host_claim_o |=> host_claim_o == !$past(
+      ram_we
+  ))
+  else $error("ud_cmp_bank %0d: host claim not held exactly until the write", Bank);
 
   a_ready_only_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_wr_ready_o |-> wr_pending)

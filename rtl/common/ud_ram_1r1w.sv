@@ -13,13 +13,25 @@ module ud_ram_1r1w #(
     output logic [        Width-1:0] rdata_o
 );
 
+  // Take the macros only with UD_RAM_MACROS, because plain -D SYNTHESIS
+  // elaboration has no Liberty cells to resolve them.
+`ifdef SYNTHESIS
+`ifdef UD_RAM_MACROS
+  localparam bit Macros = 1'b1;
+`else
+  localparam bit Macros = 1'b0;
+`endif
+`else
+  localparam bit Macros = 1'b0;
+`endif
+
+  localparam bit Macro = Macros && (Depth <= 32);
+
 `ifdef SYNTHESIS
 `ifdef UD_RAM_MACROS
   // Map to ASAP7 fakeregfile columns
-  // The macros are taken only with UD_RAM_MACROS, because plain -D SYNTHESIS
-  // elaboration has no Liberty cells to resolve them. A read of the address
-  // written in the same cycle follows the macro model.
-  if (Depth <= 32) begin : g_macro
+  // A read of the address written in the same cycle follows the macro model.
+  if (Macro) begin : g_macro
     localparam int unsigned Columns = (Width + 45) / 46;
     logic [Columns*46-1:0] wdata_pad;
     logic [Columns*46-1:0] rdata_pad;
@@ -40,9 +52,13 @@ module ud_ram_1r1w #(
           .wmask_in ('1)
       );
     end
-  end else begin : g_flops
-    // Keep flops past 32 words, because the deeper fakeregfiles would waste
-    // more area than they save. No instance of the design reaches this branch.
+  end
+`endif
+`endif
+
+  // Keep the behavioural model in simulation, and as flops past 32 words in
+  // synthesis, because the deeper fakeregfiles would waste more area than they save
+  if (!Macro) begin : g_model
     logic [Width-1:0] mem_q[Depth];
 
     always_ff @(posedge clk_i) begin
@@ -51,34 +67,13 @@ module ud_ram_1r1w #(
       end
     end
 
+    // A read of the address written in the same cycle returns the old word.
     always_ff @(posedge clk_i) begin
       if (re_i) begin
         rdata_o <= mem_q[raddr_i];
       end
     end
   end
-  `define UD_RAM_1R1W_MAPPED
-`endif
-`endif
-
-`ifndef UD_RAM_1R1W_MAPPED
-  // Behavioural model
-  logic [Width-1:0] mem_q[Depth];
-
-  always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      mem_q[waddr_i] <= wdata_i;
-    end
-  end
-
-  // A read of the address written in the same cycle returns the old word.
-  always_ff @(posedge clk_i) begin
-    if (re_i) begin
-      rdata_o <= mem_q[raddr_i];
-    end
-  end
-`endif
-  `undef UD_RAM_1R1W_MAPPED
 
 `ifndef SYNTHESIS
   // Checks

@@ -12,13 +12,27 @@ module ud_ram_sp #(
     output logic [        Width-1:0] rdata_o
 );
 
+  // Take the macros only with UD_RAM_MACROS, because plain -D SYNTHESIS
+  // elaboration has no Liberty cells to resolve them.
+`ifdef SYNTHESIS
+`ifdef UD_RAM_MACROS
+  localparam bit Macros = 1'b1;
+`else
+  localparam bit Macros = 1'b0;
+`endif
+`else
+  localparam bit Macros = 1'b0;
+`endif
+
+  localparam bit NodeMacro = Macros && (Depth <= 32);
+  localparam bit LeafMacro = Macros && !NodeMacro && (Depth <= 512);
+
 `ifdef SYNTHESIS
 `ifdef UD_RAM_MACROS
   // Map to ASAP7 fakeram columns
-  // The macros are taken only with UD_RAM_MACROS, because plain -D SYNTHESIS
-  // elaboration has no Liberty cells to resolve them. Read data in the cycle
-  // after a write follows the macro, not the hold of the behavioural model.
-  if (Depth <= 32) begin : g_node_macro
+  // Read data in the cycle after a write follows the macro, not the hold of
+  // the behavioural model.
+  if (NodeMacro) begin : g_node_macro
     localparam int unsigned Columns = (Width + 45) / 46;
     logic [Columns*46-1:0] wdata_pad;
     logic [Columns*46-1:0] rdata_pad;
@@ -36,7 +50,7 @@ module ud_ram_sp #(
           .rd_out (rdata_pad[c*46+:46])
       );
     end
-  end else if (Depth <= 512) begin : g_leaf_macro
+  end else if (LeafMacro) begin : g_leaf_macro
     localparam int unsigned Columns = (Width + 7) / 8;
     logic [Columns*8-1:0] wdata_pad;
     logic [Columns*8-1:0] rdata_pad;
@@ -54,9 +68,13 @@ module ud_ram_sp #(
           .rd_out (rdata_pad[c*8+:8])
       );
     end
-  end else begin : g_flops
-    // Keep flops past 512 words, because no fakeram is deeper and with a
-    // matching port. No instance of the design reaches this branch.
+  end
+`endif
+`endif
+
+  // Keep the behavioural model in simulation, and as flops past 512 words in
+  // synthesis, because no fakeram is deeper with a matching port
+  if (!NodeMacro && !LeafMacro) begin : g_model
     logic [Width-1:0] mem_q[Depth];
 
     always_ff @(posedge clk_i) begin
@@ -69,25 +87,6 @@ module ud_ram_sp #(
       end
     end
   end
-  `define UD_RAM_SP_MAPPED
-`endif
-`endif
-
-`ifndef UD_RAM_SP_MAPPED
-  // Behavioural model
-  logic [Width-1:0] mem_q[Depth];
-
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      if (we_i) begin
-        mem_q[addr_i] <= wdata_i;
-      end else begin
-        rdata_o <= mem_q[addr_i];
-      end
-    end
-  end
-`endif
-  `undef UD_RAM_SP_MAPPED
 
 `ifndef SYNTHESIS
   // Checks
