@@ -1041,6 +1041,99 @@ module tb_ud_ref_selftest;
           "overflow drops are not modelled");
   endtask
 
+  // Prefix settling of split big-endian fields, and the hold of message 256 on
+  task automatic test_prefix();
+    ud_field_table ft;
+    ud_model m;
+    ud_ref r;
+    ud_exp_rec recs[$];
+    byte unsigned msg[$];
+    byte unsigned frame[$];
+    $display("test prefix");
+    ft = new();
+    ft.set_field(3, 0, 6, 4, 1'b0, 1'b1);
+    ft.set_field(3, 1, 7, 3, 1'b1, 1'b1);
+    ft.set_field(3, 2, 3, 2, 1'b0, 1'b0);
+    ft.set_field(4, 0, 6, 4, 1'b0, 1'b0);
+    r = fresh_ref();
+    r.write_field_table(ft);
+    m = new(2, 0);
+    m.type_mask = 32'h0018;
+    m.add_tree(0, 1, 0).set_node(1, 0, 32'h1234_5678);
+    m.trees[0].set_leaf(2, 1);
+    m.trees[0].set_leaf(3, 2);
+    void'(m.layout(ft, 0, 31, 0, 511));
+    r.set_tenant(2, 1'b1);
+    r.write_desc(2, m);
+    r.commit(2);
+
+    // Leading bytes 12 35 settle at byte 7, 12 34 tie and wait for byte 9
+    new_msg(msg, 16, 3);
+    ft.place_key(msg, 3, 0, 32'h1235_0000);
+    append(frame, msg);
+    new_msg(msg, 16, 3);
+    ft.place_key(msg, 3, 0, 32'h1234_9999);
+    append(frame, msg);
+    new_msg(msg, 16, 4);
+    ft.place_key(msg, 4, 0, 32'h1235_0000);
+    append(frame, msg);
+    new_msg(msg, 8, 3);
+    append(frame, msg);
+    r.frame(frame, 1'b0, recs);
+    check(recs.size() == 3 && recs[0].frame_byte_settled == 7 && recs[0].frame_byte_last_ref == 9,
+          "split big-endian field settled by its leading bytes");
+    check(recs.size() == 3 && recs[1].frame_byte_settled == 25 && recs[1].score == 2,
+          "split big-endian field tied on its leading bytes");
+    check(recs.size() == 3 && recs[2].frame_byte_settled == 41,
+          "little-endian field never settles");
+
+    // A signed three-byte field: one leading byte carries the sign
+    m = new(2, 1);
+    m.type_mask = 32'h0008;
+    m.add_tree(8, 1, 0).set_node(1, 1, ud_key_from_raw(32'h7F_0000, 3, 1'b1));
+    m.trees[0].set_leaf(2, 1);
+    m.trees[0].set_leaf(3, 2);
+    void'(m.layout(ft, 0, 31, 0, 511));
+    r.write_desc(2, m);
+    r.commit(2);
+    recs.delete();
+    frame.delete();
+    new_msg(msg, 16, 3);
+    msg[7] = 8'h80;
+    append(frame, msg);
+    new_msg(msg, 16, 3);
+    msg[7] = 8'h7F;
+    msg[8] = 8'h55;
+    append(frame, msg);
+    r.frame(frame, 1'b0, recs);
+    check(recs.size() == 2 && recs[0].frame_byte_settled == 7 && recs[0].score == 1,
+          "negative signed field settled by its sign byte");
+    check(recs.size() == 2 && recs[1].frame_byte_settled == 25 && recs[1].score == 2,
+          "signed field tied on its leading byte");
+
+    // Messages 256 and later of a frame are held
+    m = new(2, 0);
+    m.type_mask = 32'h0008;
+    m.add_tree(16, 0, 0).set_leaf(1, 3);
+    m.add_tree(24, 1, 0).set_node(1, 2, 32'h0100);
+    m.trees[1].set_leaf(2, 1);
+    m.trees[1].set_leaf(3, 2);
+    void'(m.layout(ft, 0, 31, 0, 511));
+    r.write_desc(2, m);
+    r.commit(2);
+    recs.delete();
+    frame.delete();
+    for (int n = 0; n < 258; n++) begin
+      new_msg(msg, 8, 3);
+      append(frame, msg);
+    end
+    r.frame(frame, 1'b1, recs);
+    check(
+        recs.size() == 258 && !recs[255].held && recs[256].held && recs[257].held &&
+          recs[257].msg_in_frame == 257,
+        "hold from message 256 of a frame");
+  endtask
+
   // Frame of three messages of the model's first subscribed type
   function automatic ud_frame_bytes image_frame(ud_rng rng, ud_field_table ft, ud_model m);
     ud_frame_bytes payload;
@@ -1060,6 +1153,7 @@ module tb_ud_ref_selftest;
     test_trees();
     test_scores();
     test_errors();
+    test_prefix();
     test_commit();
     test_random();
     test_full();

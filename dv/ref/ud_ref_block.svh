@@ -10,6 +10,10 @@ class ud_exp_rec;
   bit sat;
   bit cancel;
   longint unsigned frame_byte_last_ref;
+
+  // Early decision and the hold of late messages of an open frame
+  longint unsigned frame_byte_settled;
+  bit held;
   int frame_index;
 
   // Context of the message
@@ -48,6 +52,8 @@ class ud_exp_rec;
     rec.sat = 1'b0;
     rec.cancel = 1'b1;
     rec.frame_byte_last_ref = frame_byte_last_ref;
+    rec.frame_byte_settled = frame_byte_settled;
+    rec.held = held;
     rec.frame_index = frame_index;
     rec.msg_type = msg_type;
     rec.msg_in_frame = msg_in_frame;
@@ -436,6 +442,40 @@ class ud_ref;
     frame_count++;
   endfunction
 
+  // Last frame byte that every compare of the model needs. A big-endian field split across two
+  // beats resolves its node at the end of the first beat when the leading bytes there already
+  // differ from the threshold's, otherwise at its last byte.
+  static function longint unsigned settled_byte(ud_model m, int first, bit [12:0] entries[32],
+                                                bit [31:0] keys[32]);
+    longint unsigned settled;
+    settled = 64'(first + 1);
+    foreach (m.trees[i])
+    for (int p = 1; p < 64; p++) begin
+      int f;
+      int head;
+      int tail;
+      int width;
+      longint unsigned node;
+      if (!m.trees[i].is_node[p]) continue;
+      f = m.trees[i].feature[p];
+      width = int'(entries[f][9:8]) + 1;
+      head = first + int'(entries[f][7:0]);
+      tail = head + width - 1;
+      node = 64'(tail);
+      if (entries[f][11] && head / 8 != tail / 8) begin
+        int known;
+        int shift;
+        int split;
+        known = 8 - head % 8;
+        shift = 8 * (width - known);
+        split = head + known - 1;
+        if ((keys[f] >> shift) != (m.trees[i].threshold[p] >> shift)) node = 64'(split);
+      end
+      if (node > settled) settled = node;
+    end
+    return settled;
+  endfunction
+
   // Evaluate one subscribed message of payload bytes first..stop-1
   function void evaluate(int tenant, ud_model m, ref byte unsigned payload[$], input int first,
                          input int stop, input bit [12:0] entries[32], input int kind,
@@ -498,6 +538,8 @@ class ud_ref;
     rec.fire = m.fire_classes[win] && sat_sums[win] >= m.min_score() && margin >= m.min_margin();
     rec.cancel = 1'b0;
     rec.frame_byte_last_ref = 64'(last_ref);
+    rec.frame_byte_settled = settled_byte(m, first, entries, keys);
+    rec.held = index >= 256;
     rec.frame_index = frame_count;
     rec.msg_type = kind;
     rec.msg_in_frame = index;

@@ -23,7 +23,9 @@ TOP_PLUSARGS ?=
 TOP_TESTS := smoke:1 fields:1 ties:1 depth:1 dr1_back_to_back:1 random_line_rate:1 \
   random_line_rate:2:onnx latency:1 reset:1 truncated:1 bad_frame:1 \
   commit_reject:1 commit_race:1 throughput:1 isolation_burst:1 fault_feature:1 \
-  truncated_reuse:1 fault_partition:1
+  truncated_reuse:1 fault_partition:1 prefix_tie:1 prefix_early:1 truncated_paths:1 \
+  dr6_close_sweep:1 bad_back_to_back:1 cancels_tenants:1 dr7_isolation_bad_frame:1 \
+  jumbo_bad_close:1
 
 .PHONY: build-top test-top
 

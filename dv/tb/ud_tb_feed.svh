@@ -5,6 +5,7 @@ class ud_tb_frame;
   bytes_t payload;
   bit bad;
   bit [FeedKeepW-1:0] keep_override[int];
+  int gap_before[int];
   longint unsigned beat_cycle[$];
   bit sent;
 
@@ -92,6 +93,9 @@ class ud_tb_feed;
       end
 
       if (frame.keep_override.exists(beat)) keep = frame.keep_override[beat];
+
+      // Hold a planned gap before this beat
+      if (frame.gap_before.exists(beat)) repeat (frame.gap_before[beat]) idle_cycle();
 
       @(posedge vif.clk);
       vif.feed_tvalid <= 1'b1;

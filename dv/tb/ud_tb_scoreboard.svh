@@ -132,6 +132,8 @@ class ud_tb_scoreboard;
         return;
       end
       item = cancel_due[tenant].pop_front();
+      got.frame_id = item.frame_id;
+      got.expected = item.rec;
       if (got.tdata != {seq_of(item.rec), 40'd0} || got.tuser != 6'b001000)
         log.error($sformatf(
                   "scoreboard: cancel %s, expected cancel of %s", got.image(), exp_image(item.rec)
@@ -156,6 +158,8 @@ class ud_tb_scoreboard;
       end
       repeat (found) skip(tenant, expected[tenant].pop_front());
       item = expected[tenant].pop_front();
+      got.frame_id = item.frame_id;
+      got.expected = item.rec;
       if (item.frame_bad) begin
         cancel_due[tenant].push_back(item);
         if (after_last_beat(got, item)) bad_after_last[tenant]++;

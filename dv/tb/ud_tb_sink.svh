@@ -27,6 +27,10 @@ class ud_tb_rec;
   longint unsigned first_cycle;
   longint latency = -1;
 
+  // Matched expectation, filled in by the scoreboard
+  int frame_id = -1;
+  ud_exp_rec expected;
+
   function string image();
     return record_image(tdest, tdata, tuser);
   endfunction

@@ -37,6 +37,14 @@ class ud_tb_tests;
       "fault_feature": test_fault_feature();
       "truncated_reuse": test_truncated_reuse();
       "fault_partition": test_fault_partition();
+      "prefix_tie": test_prefix_tie();
+      "prefix_early": test_prefix_early();
+      "truncated_paths": test_truncated_paths();
+      "dr6_close_sweep": test_dr6_close_sweep();
+      "bad_back_to_back": test_bad_back_to_back();
+      "cancels_tenants": test_cancels_tenants();
+      "dr7_isolation_bad_frame": test_dr7_isolation_bad_frame();
+      "jumbo_bad_close": test_jumbo_bad_close();
       default: env.log.error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1064,4 +1072,5 @@ class ud_tb_tests;
   endtask
 
   `include "ud_tb_tests_sharing.svh"
+  `include "ud_tb_tests_errors.svh"
 endclass
