@@ -50,6 +50,14 @@ class ud_tb_tests;
       "counters": test_counters();
       "bucket": test_bucket();
       "reset_apb_setup": test_reset_apb_setup();
+      "prefix_tie": test_prefix_tie();
+      "prefix_early": test_prefix_early();
+      "truncated_paths": test_truncated_paths();
+      "dr6_close_sweep": test_dr6_close_sweep();
+      "bad_back_to_back": test_bad_back_to_back();
+      "cancels_tenants": test_cancels_tenants();
+      "dr7_isolation_bad_frame": test_dr7_isolation_bad_frame();
+      "jumbo_bad_close": test_jumbo_bad_close();
       default: env.log.error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1167,4 +1175,5 @@ class ud_tb_tests;
   `include "ud_tb_tests_sharing.svh"
   `include "ud_tb_tests_fairness.svh"
   `include "ud_tb_tests_control.svh"
+  `include "ud_tb_tests_errors.svh"
 endclass
