@@ -131,11 +131,22 @@ final line with its pass and fail counts.
      - Model
      - The reference model's class sums against onnxruntime
 
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench with Verilator line
+coverage, runs the tests named by ``COV_TESTS`` in the Makefile, merges
+their data and counts the lines and branches of the files under ``rtl/``.
+It fails when either figure is below 90%. Lines that are never hit are
+written to ``uncovered.txt`` in the coverage folder. An exclusion is a
+line range in ``dv/coverage/exclusions.txt`` with its reason, and there
+are none.
+
 Cover points
 ------------
 
-Each cover point names a case that the tests must reach. They are
-collected from the coverage run once it is in place.
+Each cover point names a case that the tests must reach. They are not yet
+instrumented as cover properties, so no run counts them yet.
 
 .. list-table::
    :header-rows: 1
@@ -173,6 +184,45 @@ collected from the coverage run once it is in place.
        flight
    * - ``cp_bad_frame``
      - A frame closing bad with records of it at every pipeline stage
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys job under ``formal/`` and fails
+unless each ends in a pass. Each job wraps one unit in a small harness
+module with its assumptions and properties.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Unit and size
+     - Properties
+     - Method
+   * - ``ud_formal_lowest_one``
+     - ``ud_lowest_one``, 64 bits
+     - The found flag is set exactly when a bit is set, and the index
+       names a set bit with no set bit below it
+     - Complete proof (combinational)
+   * - ``ud_formal_top2``
+     - ``ud_decide_top2``, 25-bit values, distinct classes
+     - The winner beats every other candidate and the runner-up beats
+       every candidate but the winner, the lower class winning a tie
+     - Complete proof (combinational)
+   * - ``ud_formal_cancel``
+     - ``ud_egress_cancel``, 4-bit bitmaps
+     - Never more cancels than records sent in frames that closed bad
+       (nothing duplicated), and every owed cancel sent within 12 quiet
+       cycles with the gateway ready (nothing lost, progress within a
+       bound), under the egress contract as assumptions
+     - k-induction at depth 24, with the harness's counts tied to the
+       bitmaps as strengthening invariants
+
+The same finder properties are assertions in ``ud_lowest_one`` and the
+top-two properties in ``ud_decide_top2``, so every simulation checks them
+too. The cancel properties are checked in simulation by the scoreboard,
+which requires exactly one cancel per sent record of a bad frame, and by
+the ordering assertions of ``ud_egress_cancel``.
 
 Mutation testing
 ----------------
