@@ -34,7 +34,7 @@ TOP_TESTS := smoke:1 fields:1 ties:1 depth:1 dr1_back_to_back:1 random_line_rate
   random_line_rate:2:onnx latency:1 reset:1 truncated:1 bad_frame:1 \
   commit_reject:1 commit_race:1 throughput:1 isolation_burst:1 fault_feature:1 \
   truncated_reuse:1 fault_partition:1 fairness_equal:1 fairness_weighted:1 overload_partial:1 \
-  isolation_load:1 throughput_eight:1 throughput_four:1
+  isolation_load:1 isolation_seven:1 throughput_eight:1 throughput_four:1
 
 .PHONY: build-top test-top
 

@@ -41,6 +41,7 @@ class ud_tb_tests;
       "fairness_weighted": test_fairness_weighted();
       "overload_partial": test_overload_partial();
       "isolation_load": test_isolation_load();
+      "isolation_seven": test_isolation_load(1'b1);
       "throughput_eight": test_throughput_eight();
       "throughput_four": test_throughput_four();
       default: env.log.error($sformatf("unknown test %s", name));
