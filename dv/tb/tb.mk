@@ -3,6 +3,8 @@
 BUILD ?= build
 VERILATOR ?= verilator
 TOP_JOBS ?= 8
+# Top-level tests run at once
+TOP_PAR ?= 4
 
 # With COVERAGE=1 the model is built with line and user coverage in its own folder, and every
 # test writes its coverage data next to its log
@@ -51,21 +53,5 @@ $(TOP_BIN): $(TOP_SOURCES)
 	@echo "built $@"
 
 test-top: build-top
-	@mkdir -p $(LOG_DIR); pass=0; fail=0; failed=""; \
-	for entry in $(TOP_TESTS); do \
-	  name=$${entry%%:*}; rest=$${entry#*:}; seed=$${rest%%:*}; extra=""; \
-	  case $$entry in *:onnx) extra="+ONNX_DUMP=$(BUILD)/onnx_check.txt";; esac; \
-	  if [ $(COVERAGE) = 1 ]; then extra="$$extra +verilator+coverage+file+$(LOG_DIR)/$$name-$$seed.dat"; fi; \
-	  log=$(LOG_DIR)/$$name-$$seed.log; \
-	  echo "running $$name seed $$seed $$extra"; \
-	  if $(TOP_BIN) +TEST=$$name +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
-	       $$extra $(TOP_PLUSARGS) > $$log 2>&1 && grep -q "^TEST $$name PASSED" $$log && \
-	     ! grep -q "%Error" $$log; then \
-	    pass=$$((pass + 1)); echo "  passed"; \
-	  else \
-	    fail=$$((fail + 1)); failed="$$failed $$name:$$seed"; \
-	    echo "  FAILED, log $$log"; grep -m 5 -E "ERROR|%Error|watchdog" $$log | sed 's/^/    /'; \
-	  fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	if [ $$fail -ne 0 ]; then echo "failing:$$failed"; exit 1; fi
+	@TOP_PLUSARGS="$(TOP_PLUSARGS)" bash dv/tb/run_top.sh $(TOP_BIN) $(LOG_DIR) $(BUILD)/onnx_check.txt \
+	  $(COVERAGE) $(TOP_PAR) $(TOP_TESTS)
