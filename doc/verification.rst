@@ -127,6 +127,89 @@ final line with its pass and fail counts.
    * - ``truncated_reuse``
      - Top
      - A truncated message's late rows never touch the next message
+   * - ``fairness_equal``
+     - Top
+     - Four backlogged tenants at equal weights with mixed row fill; every
+       10,000-message window within 5% of weight
+   * - ``fairness_weighted``
+     - Top
+     - The same at weights 1:2:3:6
+   * - ``overload_partial``
+     - Top
+     - Eight tenants whose 2,048 nodes need 106 rows: drops counted per tenant,
+       and a tenant inside its share identical to its run alone
+   * - ``isolation_load``
+     - Top
+     - A 32-tree tenant with eight rows in one bank on the last beat, alone and
+       beside six saturating tenants, a bursting tenant and a table load
+   * - ``isolation_seven``
+     - Top
+     - The same beside seven saturating tenants and a table load
+   * - ``throughput_eight``
+     - Top
+     - Eight tenants with 256-node models in full rows, back-to-back 64-byte
+       messages, zero drops
+   * - ``throughput_four``
+     - Top
+     - Four tenants with 512-node models, zero drops
+   * - ``commit_codes``
+     - Top
+     - Every commit result code, the lowest code winning, status and interrupt,
+       the old model still deciding
+   * - ``write_guard``
+     - Top
+     - SLVERR on descriptor writes to a live or draining slot (DR-3) and on
+       field-table writes to a type in use (DR-8)
+   * - ``commit_type_race``
+     - Top
+     - Commits in the middle of a long message with queued messages of a type
+       the new model drops (DR-8)
+   * - ``host_load``
+     - Top
+     - Six model loads and commits for one tenant under traffic of the others,
+       whose records and worst latency match a run without loads
+   * - ``counters``
+     - Top
+     - Every tenant and port counter against the reference model after drops of
+       every reason
+   * - ``bucket``
+     - Top
+     - A rate-limited tenant beside a tenant inside its share, under
+       backpressure, and cancels that bypass the bucket
+   * - ``reset_apb_setup``
+     - Top
+     - An APB write whose setup phase falls in reset
+   * - ``prefix_tie``
+     - Top
+     - Big-endian fields split across beats whose leading bytes tie the
+       threshold
+   * - ``prefix_early``
+     - Top
+     - Leading bytes that settle every compare a beat early, with the cycles
+       gained measured
+   * - ``truncated_paths``
+     - Top
+     - Cuts in mid-field and mid-header, short legal messages (DR-4), malformed
+       headers and tkeep in mid-traffic
+   * - ``dr6_close_sweep``
+     - Top
+     - A bad close swept over 40 cycles after a message's last beat, with the
+       gateway ready, half ready and stalled (DR-6)
+   * - ``bad_back_to_back``
+     - Top
+     - Bad frames closing while the cancels of earlier ones are still going out
+   * - ``cancels_tenants``
+     - Top
+     - One cancel per sent decision, in order, for four tenants under
+       backpressure
+   * - ``dr7_isolation_bad_frame``
+     - Top
+     - A tenant inside its share beside saturating tenants whose frames close
+       bad (DR-7)
+   * - ``jumbo_bad_close``
+     - Top
+     - Frames of 270 to 300 messages, the hold from message 256 on, good and
+       bad closes
    * - ``onnx-check``
      - Model
      - The reference model's class sums against onnxruntime
@@ -241,10 +324,5 @@ in the README until a test kills them or a proof shows them equivalent.
 Still to be written
 -------------------
 
-These cases of the requirements and the design review have no test yet:
-fairness over 10,000-message windows, the overload run with partly filled
-rows, isolation with a concurrent host load and with a bad frame of the
-saturating tenants, prefix resolution a beat early, a bad close timed
-against each pipeline stage, a frame of more than 256 messages,
-rate-limited tenants, and every counter checked against the reference
-model.
+The cover points above are not yet instrumented. Every other case of the
+requirements and the design review has a test.
