@@ -82,10 +82,12 @@ module ud_egress
   logic           [   BadPtrW-1:0]                 bad_ptr_q;
   logic           [NumTenants-1:0]                 mark;
   logic           [NumTenants-1:0]                 cancel_hold;
+  logic           [NumTenants-1:0]                 cancel_busy;
   logic           [NumTenants-1:0]                 cancel_valid;
   logic           [NumTenants-1:0][   RecSeqW-1:0] cancel_seq;
 
   // Arbiter
+  logic           [NumTenants-1:0]                 out_backlogged;
   logic                                            out_free;
   logic           [NumTenants-1:0]                 urgent_set;
   logic           [NumTenants-1:0]                 weighted_set;
@@ -194,6 +196,7 @@ module ud_egress
         .mark_index_i  (cand[t].msg_no[MapW-1:0]),
         .mark_seq_i    (cand[t].rec.seq),
         .hold_o        (cancel_hold[t]),
+        .busy_o        (cancel_busy[t]),
         .cancel_valid_o(cancel_valid[t]),
         .cancel_seq_o  (cancel_seq[t]),
         .cancel_sent_i (sent_cancel[t])
@@ -203,9 +206,17 @@ module ud_egress
   // ---------------------------------------------------------------------------
   // Arbiter: tenants that are not backlogged first, then weighted round robin
 
+  // A tenant with cancels to drain or a second record queued is bursting at the output, and
+  // waits in the second class with the tenants that the scheduler finds backlogged.
+  always_comb begin
+    for (int t = 0; t < NumTenants; t++) begin
+      out_backlogged[t] = backlogged_i[t] || cancel_busy[t] || (count_q[t] != '0);
+    end
+  end
+
   // Choose before looking at tready, which only enables the updates.
-  assign urgent_set   = eligible & ~backlogged_i;
-  assign weighted_set = eligible & backlogged_i;
+  assign urgent_set   = eligible & ~out_backlogged;
+  assign weighted_set = eligible & out_backlogged;
 
   always_comb begin
     if (urgent_set != '0) begin
@@ -489,6 +500,11 @@ module ud_egress
   a_one_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant))
   else $error("ud_egress: two tenants granted");
+
+  a_first_class_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (eligible & ~out_backlogged) != '0 |-> (grant & out_backlogged) == '0)
+  else $error("ud_egress: a bursting tenant granted ahead of one that is not");
 
   a_grant_eligible :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (grant & ~eligible) == '0)

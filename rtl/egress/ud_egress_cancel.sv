@@ -14,6 +14,7 @@ module ud_egress_cancel
     input  logic [ IndexW-1:0] mark_index_i,
     input  logic [RecSeqW-1:0] mark_seq_i,
     output logic               hold_o,
+    output logic               busy_o,
     output logic               cancel_valid_o,
     output logic [RecSeqW-1:0] cancel_seq_o,
     input  logic               cancel_sent_i
@@ -116,6 +117,7 @@ module ud_egress_cancel
   end
 
   assign hold_o         = pending_q;
+  assign busy_o         = pending_q || found || slot_valid_q;
   assign cancel_valid_o = slot_valid_q;
   assign cancel_seq_o   = slot_seq_q;
 

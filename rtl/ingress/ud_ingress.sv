@@ -151,22 +151,22 @@ module ud_ingress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q <= 1'b0;
-      keep_q <= '0;
       last_q <= 1'b0;
       user_q <= 1'b0;
     end else begin
       beat_q <= feed_tvalid_i;
       if (feed_tvalid_i) begin
-        keep_q <= feed_tkeep_i;
         last_q <= feed_tlast_i;
         user_q <= feed_tuser_i;
       end
     end
   end
 
+  // Beat payload and byte enables are read only while beat_q is set, so they are not reset.
   always_ff @(posedge clk_i) begin
     if (feed_tvalid_i) begin
       data_q <= feed_tdata_i;
+      keep_q <= feed_tkeep_i;
     end
   end
 
@@ -412,30 +412,32 @@ module ud_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mode_q       <= ModeHunt;
-      active_q     <= 1'b0;
-      remain_q     <= '0;
-      held_q       <= 1'b0;
-      held_len_q   <= '0;
-      cur_type_q   <= '0;
-      cur_seq_q    <= '0;
-      cur_msg_no_q <= '0;
-      seq_q        <= '0;
-      tag_q        <= '0;
-      msg_no_q     <= '0;
+      mode_q     <= ModeHunt;
+      active_q   <= 1'b0;
+      remain_q   <= '0;
+      held_q     <= 1'b0;
+      held_len_q <= '0;
+      seq_q      <= '0;
+      tag_q      <= '0;
+      msg_no_q   <= '0;
     end else begin
-      mode_q       <= mode_d;
-      active_q     <= active_d;
-      remain_q     <= remain_d;
-      held_q       <= held_d;
-      held_len_q   <= held_len_d;
-      cur_type_q   <= cur_type_d;
-      cur_seq_q    <= cur_seq_d;
-      cur_msg_no_q <= cur_msg_no_d;
-      seq_q        <= seq_d;
-      tag_q        <= tag_d;
-      msg_no_q     <= msg_no_d;
+      mode_q     <= mode_d;
+      active_q   <= active_d;
+      remain_q   <= remain_d;
+      held_q     <= held_d;
+      held_len_q <= held_len_d;
+      seq_q      <= seq_d;
+      tag_q      <= tag_d;
+      msg_no_q   <= msg_no_d;
     end
+  end
+
+  // The identity of the message in progress is read only while active_q is set, so it is not
+  // reset.
+  always_ff @(posedge clk_i) begin
+    cur_type_q   <= cur_type_d;
+    cur_seq_q    <= cur_seq_d;
+    cur_msg_no_q <= cur_msg_no_d;
   end
 
   // Build the lane updates

@@ -50,8 +50,7 @@ module ud_regs_apb
 
   // Decode in the setup phase
   // The access phase always follows its setup phase directly because the slave adds no wait
-  // states, so the read mux and the error checks get a full cycle and no APB input reaches
-  // pslverr combinationally.
+  // states, so the read mux and the error checks get a full cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       access_q <= 1'b0;
@@ -77,9 +76,10 @@ module ud_regs_apb
   // Complete the access
   assign refused   = error_q || (write_q && refuse_i);
 
+  // An access phase without a registered setup phase had its setup phase in reset, and is refused.
   assign pready_o  = rst_ni;
   assign prdata_o  = rdata_q;
-  assign pslverr_o = access_q && refused;
+  assign pslverr_o = access_q ? refused : access && rst_ni;
 
   assign wr_en_o   = access && access_q && write_q && !refused;
   assign wr_addr_o = addr_q;
@@ -90,7 +90,7 @@ module ud_regs_apb
   // The checks sample the reset only to disable themselves.
   // verilator lint_off SYNCASYNCNET
   a_access_after_setup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> $past(setup))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> $past(setup) || !$past(rst_ni))
   else $error("ud_regs_apb: access phase without its setup phase");
 
   a_setup_to_access :

@@ -138,7 +138,6 @@ module ud_regs_load
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= LoadIdle;
-      addr_q      <= '0;
       fixed_q     <= 1'b0;
       burst_bad_q <= 1'b0;
       refused_q   <= 1'b0;
@@ -148,7 +147,6 @@ module ud_regs_load
         LoadIdle: begin
           if (aw_take) begin
             state_q     <= LoadData;
-            addr_q      <= awaddr_i;
             fixed_q     <= (awburst_i == BurstFixed);
             burst_bad_q <= (awsize_i != SizeWord) || !(awburst_i inside {BurstFixed, BurstIncr});
             refused_q   <= 1'b0;
@@ -159,9 +157,6 @@ module ud_regs_load
           if (beat) begin
             if (!beat_ok) begin
               refused_q <= 1'b1;
-            end
-            if (!fixed_q) begin
-              addr_q <= {addr_q[AxiAddrW-1:WordLsb] + 1'b1, {WordLsb{1'b0}}};
             end
             if (wlast_i) begin
               state_q <= LoadResp;
@@ -175,6 +170,15 @@ module ud_regs_load
         end
         default: state_q <= LoadIdle;
       endcase
+    end
+  end
+
+  // Burst address, read only in LoadData and loaded on entry to it, so it is not reset
+  always_ff @(posedge clk_i) begin
+    if (aw_take) begin
+      addr_q <= awaddr_i;
+    end else if (beat && !fixed_q) begin
+      addr_q <= {addr_q[AxiAddrW-1:WordLsb] + 1'b1, {WordLsb{1'b0}}};
     end
   end
 

@@ -15,10 +15,8 @@ module ud_score
     // verilator lint_off UNUSEDSIGNAL
     input  ud_tenant_cfg_t                  tenant_cfg_i   [NumTenants],
     input  ud_desc_t                        desc_i         [NumTenants][          2],
-    // Priority follows the urgent bit taken at admission, so a job keeps its class while it
-    // is scored.
-    input  logic           [NumTenants-1:0] backlogged_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic           [NumTenants-1:0] backlogged_i,
     input  ud_frame_t                       frame_i,
     input  ud_tree_wr_t                     tree_wr_i,
     input  ud_leaf_wr_t                     leaf_wr_i,
@@ -35,10 +33,8 @@ module ud_score
   localparam int unsigned SubSlots = NumSlots / NumSubBanks;
   localparam int unsigned SubSlotW = $clog2(SubSlots);
   localparam int unsigned PartW = LeafValW + SlotW;
-  localparam int unsigned WaitW = 8;
-  localparam int unsigned SpacingW = 6;
-  localparam int unsigned HoldW = 2;
-  localparam logic [HoldW-1:0] ClaimHold = 2'd2;
+  localparam int unsigned ClaimSpacing = 64;
+  localparam int unsigned SpacingW = $clog2(ClaimSpacing);
 
   typedef logic [NumBanks-1:0][NumSubBanks-1:0][SubSlots-1:0] tree_set_t;
 
@@ -80,7 +76,7 @@ module ud_score
   logic         [  NumBanks-1:0][NumSubBanks-1:0][   NumJobs-1:0]            win;
   logic         [  NumBanks-1:0][NumSubBanks-1:0]                            request_win;
   logic         [  NumBanks-1:0][NumSubBanks-1:0]                            winner_any;
-  logic         [  NumBanks-1:0][NumSubBanks-1:0]                            winner_urgent;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0]                            reserved;
   logic         [  NumBanks-1:0][NumSubBanks-1:0]                            blocked;
   tree_set_t    [   NumJobs-1:0]                                             taken;
   tree_set_t                                                                 request_taken;
@@ -118,10 +114,9 @@ module ud_score
   // Host leaf writes
   logic                                                                      claim;
   logic                                                                      target_any;
-  logic                                                                      target_urgent;
-  logic         [     WaitW-1:0]                                             wait_q;
+  logic                                                                      target_reserved;
+  logic                                                                      target_busy_next;
   logic         [  SpacingW-1:0]                                             spacing_q;
-  logic         [     HoldW-1:0]                                             hold_q;
 
   // ---------------------------------------------------------------------------
   // Priority: urgent tenants first, then the oldest admission
@@ -249,6 +244,8 @@ module ud_score
   // ---------------------------------------------------------------------------
   // Sub-bank service, one tree per sub-bank and cycle
 
+  // A sub-bank is reserved in a cycle in which a tree of an urgent job or of a tenant that is not
+  // backlogged now needs it. Host writes never take such a cycle.
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       for (int h = 0; h < NumSubBanks; h++) begin
@@ -258,6 +255,14 @@ module ud_score
           need[j] = job_valid_q[j] && (job_pending_q[j][b][h] != '0);
         end
         request_need = load && (request_trees[b][h] != '0);
+
+        reserved[b][h] = request_need
+            && (score_req_i.urgent || !backlogged_i[score_req_i.tag.tenant]);
+        for (int j = 0; j < NumJobs; j++) begin
+          if (need[j] && (urgent[j] || !backlogged_i[job_tag_q[j].tenant])) begin
+            reserved[b][h] = 1'b1;
+          end
+        end
 
         request_win[b][h] = request_need;
         for (int k = 0; k < NumJobs; k++) begin
@@ -276,7 +281,6 @@ module ud_score
         end
 
         winner_any[b][h] = request_win[b][h] || (win[b][h] != '0);
-        winner_urgent[b][h] = request_win[b][h] ? score_req_i.urgent : ((win[b][h] & urgent) != '0);
       end
     end
   end
@@ -527,42 +531,28 @@ module ud_score
 
   assign leaf_wr_ready_o = |bank_wr_ready;
 
-  // Hold back a tree on the target sub-bank so that the write finds it idle two cycles later.
-  // Only a backlogged job is held back, at most once in 64 cycles, unless the write has
-  // waited 255 cycles.
+  // Hold back the tree that the target sub-bank would serve, so that the write finds its RAM idle
+  // two cycles later. Only a cycle that serves backlogged tenants alone is taken, at most one in
+  // 64, and only when the RAM is not already free in the next cycle.
   assign target_any = winner_any[leaf_wr_i.bank][leaf_wr_i.sub];
-  assign target_urgent = winner_urgent[leaf_wr_i.bank][leaf_wr_i.sub];
-  assign claim = leaf_wr_i.valid && !leaf_wr_ready_o && (hold_q == '0) && target_any
-      && ((wait_q == '1) || ((spacing_q == '1) && !target_urgent));
+  assign target_reserved = reserved[leaf_wr_i.bank][leaf_wr_i.sub];
+  assign target_busy_next = exit_valid_q[leaf_wr_i.bank][leaf_wr_i.sub];
+  assign claim = leaf_wr_i.valid && !leaf_wr_ready_o && (spacing_q == '0) && target_busy_next
+      && target_any && !target_reserved;
 
   always_comb begin
     blocked = '0;
     blocked[leaf_wr_i.bank][leaf_wr_i.sub] = claim;
   end
 
+  // Count down the claim spacing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_q    <= '0;
       spacing_q <= '0;
-      hold_q    <= '0;
-    end else begin
-      if (!leaf_wr_i.valid || leaf_wr_ready_o) begin
-        wait_q <= '0;
-      end else if (wait_q != '1) begin
-        wait_q <= wait_q + 1'b1;
-      end
-
-      if (claim) begin
-        spacing_q <= '0;
-      end else if (spacing_q != '1) begin
-        spacing_q <= spacing_q + 1'b1;
-      end
-
-      if (claim) begin
-        hold_q <= ClaimHold;
-      end else if (hold_q != '0) begin
-        hold_q <= hold_q - 1'b1;
-      end
+    end else if (claim) begin
+      spacing_q <= SpacingW'(ClaimSpacing - 1);
+    end else if (spacing_q != '0) begin
+      spacing_q <= spacing_q - 1'b1;
     end
   end
 
@@ -611,13 +601,59 @@ module ud_score
       leaving[finish_job] |-> !order_blocked[finish_job])
   else $error("ud_score: job leaves ahead of an older job of its tenant");
 
-  a_claim_idles :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> ##2 !busy[$past(
+  // Host write waiting time and the trees that need its sub-bank
+  logic [8:0] write_wait_q;
+  logic       target_needed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_wait_q <= '0;
+    end else if (!leaf_wr_i.valid || leaf_wr_ready_o) begin
+      write_wait_q <= '0;
+    end else if (!write_wait_q[8]) begin
+      write_wait_q <= write_wait_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    target_needed = load && (request_trees[leaf_wr_i.bank][leaf_wr_i.sub] != '0)
+        && (score_req_i.urgent || !backlogged_i[score_req_i.tag.tenant]);
+    for (int j = 0; j < NumJobs; j++) begin
+      if (job_valid_q[j] && (job_pending_q[j][leaf_wr_i.bank][leaf_wr_i.sub] != '0)
+          && !backlogged_i[job_tag_q[j].tenant]) begin
+        target_needed = 1'b1;
+      end
+      for (int k = 0; k < NumJobs; k++) begin
+        if (job_valid_q[j] && (job_pending_q[j][leaf_wr_i.bank][leaf_wr_i.sub] != '0)
+            && job_valid_q[k] && job_urgent_q[k] && (job_tag_q[k].tenant == job_tag_q[j].tenant))
+        begin
+          target_needed = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_claim_backlogged_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> !target_needed)
+  else $error("ud_score: host write took a cycle that a tenant inside its share needs");
+
+  a_claim_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |=> !claim [* ClaimSpacing - 1])
+  else $error("ud_score: two host write claims within %0d cycles", ClaimSpacing);
+
+  a_claim_takes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> ##2 leaf_wr_ready_o && !busy[$past(
       leaf_wr_i.bank, 2
   )][$past(
       leaf_wr_i.sub, 2
   )])
-  else $error("ud_score: claimed sub-bank not idle");
+  else $error("ud_score: claimed sub-bank not free for the write");
+
+  a_claim_after_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      leaf_wr_i.valid && !leaf_wr_ready_o && write_wait_q[8] && target_busy_next && target_any
+      && !target_reserved |-> claim)
+  else $error("ud_score: host write waited 256 cycles past a cycle it could take");
 
   for (genvar j = 0; j < NumJobs; j++) begin : g_check_job
     a_done_drained :

@@ -645,6 +645,31 @@ module tb_ud_regs;
     bready = 1'b0;
     check(tree_log.size() == 1, "tree write of the first burst after reset");
     tree_log.delete();
+
+    // Complete an APB write whose setup phase fell in reset
+    rst_n = 1'b0;
+    @(posedge clk);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 16'(AddrIrqMask);
+    pwdata  = 32'h0000_00FF;
+    pstrb   = 4'hF;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    reset_model();
+    penable = 1'b1;
+    @(negedge clk);
+    check(pready === 1'b1 && pslverr === 1'b1,
+          "access whose setup phase fell in reset not refused");
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    expect_read(AddrIrqMask, 32'h0, "IRQ_MASK after the refused write");
     end_test();
   endtask
 
