@@ -3,6 +3,7 @@ rtl/sched/ud_sched_oldest.sv
 rtl/sched/ud_sched_rowtab.sv
 rtl/sched/ud_sched_rows.sv
 rtl/sched/ud_sched_issue.sv
+rtl/sched/ud_sched_lanes.sv
 rtl/sched/ud_sched_queue.sv
 rtl/sched/ud_sched_tenant.sv
 rtl/sched/ud_sched_admit.sv

@@ -40,8 +40,9 @@ module ud_sched
   localparam int unsigned RowEvtW = $bits(evt_o[0].row);
   localparam int unsigned CompareEvtW = $bits(evt_o[0].compares);
 
-  // Row table
+  // Row table and late lane vectors
   logic [NumBanks-1:0][NumRows-1:0][NumFields-1:0] row_mask;
+  ud_fvec_t [1:0] lane_vec;
   logic [NumBanks-1:0][NumRows-1:0][LaneW:0] row_lanes;
 
   // Tenant to bank
@@ -88,6 +89,12 @@ module ud_sched
       .lanes_o       (row_lanes)
   );
 
+  ud_sched_lanes u_lanes (
+      .clk_i (clk_i),
+      .lane_i(ing_i.lane),
+      .vec_o (lane_vec)
+  );
+
   // Decode grants in flight and merges per tenant
   for (genvar b = 0; b < NumBanks; b++) begin : g_decode
     assign issued_ctx[b]  = grant_q[b].ctx;
@@ -110,6 +117,7 @@ module ud_sched
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .lane_i          (ing_i.lane),
+        .lane_vec_i      (lane_vec),
         .frame_i         (ing_i.frame),
         .enable_i        (tenant_cfg_i[t].enable),
         .faulted_i       (tenant_cfg_i[t].faulted),
@@ -203,6 +211,7 @@ module ud_sched
       .valid_i     (score_valid),
       .tag_i       (score_tag),
       .backlogged_i(backlogged_o),
+      .wheel_i     (wheel_i),
       .ready_i     (score_ready_i),
       .score_req_o (score_req_o),
       .take_o      (admit)

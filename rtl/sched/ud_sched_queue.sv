@@ -9,6 +9,7 @@ module ud_sched_queue
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  ud_msg_t   [          1:0]                lane_i,
+    input  ud_fvec_t  [          1:0]                lane_vec_i,
     input  ud_frame_t                                frame_i,
     input  logic      [          1:0]                reserve_i,
     input  logic                                     slot_i,
@@ -30,8 +31,6 @@ module ud_sched_queue
     output logic      [    DropW-1:0]                drop_fault_o
 );
 
-  localparam int unsigned HalfDepth = QueueDepth / 2;
-  localparam int unsigned HalfW = QueueW - 1;
   localparam int unsigned VecW = $bits(ud_fvec_t);
 
   // Entry state
@@ -39,10 +38,13 @@ module ud_sched_queue
   logic [QueueDepth-1:0] dropped_q, dropped_d;
   logic [QueueDepth-1:0] arrived_q, arrived_d;
   logic [QueueDepth-1:0] slot_q, slot_d;
+  logic [QueueDepth-1:0] lane_q, lane_d;
   logic [QueueDepth-1:0][SeqW-1:0] seq_q, seq_d;
   logic [QueueDepth-1:0][FrameTagW-1:0] frame_tag_q, frame_tag_d;
   logic [QueueDepth-1:0][MsgNoW-1:0] msg_no_q, msg_no_d;
   logic [QueueW-1:0] head_q, head_d;
+  logic [QueueDepth-1:0] head_onehot_q, head_onehot_d;
+  logic [QueueW-1:0] read_addr_q;
   logic [QueueW-1:0] tail_q, tail_d;
   logic [QueueW:0] count_q, count_d;
 
@@ -58,7 +60,6 @@ module ud_sched_queue
   logic [           1:0][    QueueW-1:0] reserve_index;
   logic [           1:0]                 lane_done;
   logic [           1:0][QueueDepth-1:0] done_hit;
-  logic [           1:0]                 lane_write;
   logic [           1:0][    QueueW-1:0] lane_index;
   logic                                  bad_frame;
   logic [QueueDepth-1:0]                 reserved_new;
@@ -70,17 +71,17 @@ module ud_sched_queue
   logic [QueueDepth-1:0]                 flushed;
 
   // RAM ports
-  logic [           1:0]                 ram_we;
-  logic [           1:0][     HalfW-1:0] ram_waddr;
-  logic [           1:0][      VecW-1:0] ram_wdata;
+  logic [           1:0]                 write_q;
+  logic [           1:0][    QueueW-1:0] write_index_q;
+  logic                                  head_writing;
   logic [           1:0]                 ram_re;
   logic [           1:0][      VecW-1:0] ram_rdata;
-  logic                                  read_bank_q;
+  logic                                  read_lane_q;
 
   assign bad_frame = frame_i.valid && frame_i.bad;
 
   // Pop a dropped head on its own, or the head being bound
-  assign skip = valid_q[head_q] && dropped_q[head_q];
+  assign skip = |(head_onehot_q & valid_q & dropped_q);
   assign first_pop = skip || pop_i;
   assign reserve_count = 2'(reserve_i[0]) + 2'(reserve_i[1]);
   assign room = (QueueW + 2)'(count_q) - (QueueW + 2)'(first_pop) + (QueueW + 2)'(reserve_count);
@@ -99,14 +100,15 @@ module ud_sched_queue
     end
   end
 
+  // Mark the popped entries from the one-hot head, which keeps the head pointer's fanout low
   always_comb begin
     popped     = '0;
     overflowed = '0;
     for (int i = 0; i < 3; i++) begin
       if (2'(i) < pop_count) begin
-        popped[head_q+QueueW'(i)] = 1'b1;
+        popped = popped | rotate(head_onehot_q, i);
         if (i >= int'(first_pop)) begin
-          overflowed[head_q+QueueW'(i)] = 1'b1;
+          overflowed = overflowed | rotate(head_onehot_q, i);
         end
       end
     end
@@ -120,7 +122,7 @@ module ud_sched_queue
     for (genvar e = 0; e < QueueDepth; e++) begin : g_entry
       assign done_hit[l][e] = lane_done[l] && (reserve_i[l]
           ? (reserve_index[l] == QueueW'(e))
-          : (valid_q[e] && !(pop_i && (head_q == QueueW'(e))) && !arrived_q[e]
+          : (valid_q[e] && !(pop_i && head_onehot_q[e]) && !arrived_q[e]
              && (seq_q[e][TagW-1:0] == lane_i[l].seq[TagW-1:0])));
     end
   end
@@ -156,7 +158,6 @@ module ud_sched_queue
     assign hit_slot = |(done_hit[l] & slot_d);
     assign lane_truncated[l] = hit && !hit_dropped
         && ((lane_i[l].absent & features_i[hit_slot]) != '0);
-    assign lane_write[l] = hit && !hit_dropped && !lane_truncated[l];
 
     always_comb begin
       lane_index[l] = '0;
@@ -185,94 +186,137 @@ module ud_sched_queue
 
   assign flushed = flush_i ? reserved_valid & ~closed_dropped & ~voided : '0;
 
+  // Count the drops of this cycle, a cycle late to keep the counts off the entry logic
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_overflow_o  <= '0;
+      drop_truncated_o <= '0;
+      drop_void_o      <= '0;
+      drop_fault_o     <= '0;
+    end else begin
+      drop_overflow_o  <= DropW'($countones(overflowed & ~dropped_q));
+      drop_truncated_o <= DropW'(lane_truncated[0]) + DropW'(lane_truncated[1]);
+      drop_void_o      <= DropW'($countones(voided));
+      drop_fault_o     <= DropW'($countones(flushed));
+    end
+  end
+
+  // Update the entry state and pointers
   assign valid_d = reserved_valid;
   assign dropped_d = closed_dropped | voided | flushed;
   assign arrived_d = (arrived_q & ~reserved_new) | done_hit[0] | done_hit[1];
-
-  // Count the drops of this cycle
-  assign drop_overflow_o = DropW'($countones(overflowed & ~dropped_q));
-  assign drop_truncated_o = DropW'(lane_truncated[0]) + DropW'(lane_truncated[1]);
-  assign drop_void_o = DropW'($countones(voided));
-  assign drop_fault_o = DropW'($countones(flushed));
-
   assign head_d = head_q + QueueW'(pop_count);
+  assign head_onehot_d = rotate(head_onehot_q, int'(pop_count));
   assign tail_d = tail_q + QueueW'(reserve_count);
   assign count_d = count_q - (QueueW + 1)'(pop_count) + (QueueW + 1)'(reserve_count);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q     <= '0;
-      dropped_q   <= '0;
-      arrived_q   <= '0;
-      head_q      <= '0;
-      tail_q      <= '0;
-      count_q     <= '0;
-      read_bank_q <= 1'b0;
+      valid_q       <= '0;
+      dropped_q     <= '0;
+      arrived_q     <= '0;
+      head_q        <= '0;
+      head_onehot_q <= QueueDepth'(1);
+      tail_q        <= '0;
+      count_q       <= '0;
+      write_q       <= '0;
+      read_lane_q   <= 1'b0;
     end else begin
       valid_q   <= valid_d;
       dropped_q <= dropped_d;
       arrived_q <= arrived_d;
       head_q    <= head_d;
+      head_onehot_q <= head_onehot_d;
       tail_q    <= tail_d;
       count_q   <= count_d;
+      write_q   <= {|done_hit[1], |done_hit[0]};
       if (pop_i) begin
-        read_bank_q <= head_q[0];
+        read_lane_q <= |(head_onehot_q & lane_q);
       end
     end
+  end
+
+  // Keep a copy of the head pointer for the RAM read address, so that the address pins of every
+  // RAM column stay off the head pointer's paths. It is read only when a valid head is popped.
+  always_ff @(posedge clk_i) begin
+    read_addr_q <= head_d;
   end
 
   // Message identity is qualified by the valid bits
   always_ff @(posedge clk_i) begin
     slot_q      <= slot_d;
+    lane_q      <= lane_d;
     seq_q       <= seq_d;
     frame_tag_q <= frame_tag_d;
     msg_no_q    <= msg_no_d;
   end
 
-  // Store vectors in two RAMs by entry parity, because the two lanes can end two queued messages
-  // in one cycle and those always sit in neighbouring entries.
+  // Note the lane that ended each entry, whose RAM holds its vector
   always_comb begin
-    ram_we    = '0;
-    ram_waddr = '0;
-    ram_wdata = '0;
-    for (int l = 0; l < 2; l++) begin
-      if (lane_write[l]) begin
-        ram_we[lane_index[l][0]]    = 1'b1;
-        ram_waddr[lane_index[l][0]] = lane_index[l][QueueW-1:1];
-        ram_wdata[lane_index[l][0]] = lane_i[l].vec;
+    lane_d = lane_q;
+    for (int e = 0; e < QueueDepth; e++) begin
+      if (done_hit[1][e]) begin
+        lane_d[e] = 1'b1;
+      end else if (done_hit[0][e]) begin
+        lane_d[e] = 1'b0;
       end
     end
   end
 
-  for (genvar h = 0; h < 2; h++) begin : g_ram
-    assign ram_re[h] = pop_i && arrived_q[head_q] && (head_q[0] == 1'(h));
+  // Write each ended vector a cycle late from the lane copy, into the RAM of its lane, so that the
+  // entry match stays off the RAM ports. Both lanes can end queued messages in one cycle.
+  always_ff @(posedge clk_i) begin
+    write_index_q[0] <= lane_index[0];
+    write_index_q[1] <= lane_index[1];
+  end
+
+  for (genvar l = 0; l < 2; l++) begin : g_ram
+    assign ram_re[l] = pop_i && |(head_onehot_q & arrived_q & (l == 0 ? ~lane_q : lane_q));
 
     ud_ram_1r1w #(
-        .Depth(HalfDepth),
+        .Depth(QueueDepth),
         .Width(VecW)
     ) u_ram (
         .clk_i  (clk_i),
-        .we_i   (ram_we[h]),
-        .waddr_i(ram_waddr[h]),
-        .wdata_i(ram_wdata[h]),
-        .re_i   (ram_re[h]),
-        .raddr_i(head_q[QueueW-1:1]),
-        .rdata_o(ram_rdata[h])
+        .we_i   (write_q[l]),
+        .waddr_i(write_index_q[l]),
+        .wdata_i(lane_vec_i[l]),
+        .re_i   (ram_re[l]),
+        .raddr_i(read_addr_q),
+        .rdata_o(ram_rdata[l])
     );
   end
 
-  assign rdata_o          = ram_rdata[read_bank_q];
+  assign rdata_o = ram_rdata[read_lane_q];
+
+  // Hold the head back for the cycle its vector is written
+  assign head_writing = (write_q[0] && (write_index_q[0] == head_q))
+      || (write_q[1] && (write_index_q[1] == head_q));
 
   // Head and occupancy
-  assign head_valid_o     = valid_q[head_q] && !dropped_q[head_q];
-  assign head_arrived_o   = arrived_q[head_q];
-  assign head_slot_o      = slot_q[head_q];
-  assign head_seq_o       = seq_q[head_q];
-  assign head_frame_tag_o = frame_tag_q[head_q];
-  assign head_msg_no_o    = msg_no_q[head_q];
-  assign live_o           = |(valid_q & ~dropped_q);
-  assign slot_busy_o[0]   = |(valid_q & ~dropped_q & ~slot_q);
-  assign slot_busy_o[1]   = |(valid_q & ~dropped_q & slot_q);
+  assign head_valid_o = |(head_onehot_q & valid_q & ~dropped_q) && !head_writing;
+  assign head_arrived_o = |(head_onehot_q & arrived_q);
+  assign head_slot_o = |(head_onehot_q & slot_q);
+
+  always_comb begin
+    head_seq_o       = '0;
+    head_frame_tag_o = '0;
+    head_msg_no_o    = '0;
+    for (int e = 0; e < QueueDepth; e++) begin
+      if (head_onehot_q[e]) begin
+        head_seq_o       = head_seq_o | seq_q[e];
+        head_frame_tag_o = head_frame_tag_o | frame_tag_q[e];
+        head_msg_no_o    = head_msg_no_o | msg_no_q[e];
+      end
+    end
+  end
+  assign live_o = |(valid_q & ~dropped_q);
+  assign slot_busy_o[0] = |(valid_q & ~dropped_q & ~slot_q);
+  assign slot_busy_o[1] = |(valid_q & ~dropped_q & slot_q);
+
+  function automatic logic [QueueDepth-1:0] rotate(logic [QueueDepth-1:0] bits, int amount);
+    return (bits << amount) | (bits >> (QueueDepth - amount));
+  endfunction
 
 `ifndef SYNTHESIS
   // Checks
@@ -286,14 +330,22 @@ module ud_sched_queue
   ) == int'(count_q)))
   else $error("ud_sched_queue: occupancy %0d out of step", count_q);
 
+  a_head_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_onehot_q == (QueueDepth'(1) << head_q))
+  else $error("ud_sched_queue: one-hot head out of step");
+
+  a_read_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> (read_addr_q == head_q))
+  else $error("ud_sched_queue: RAM read address out of step with the head");
+
   a_pop_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o)
   else $error("ud_sched_queue: pop of an empty or dropped head");
 
-  a_write_parity :
+  a_write_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (lane_write == 2'b11) |-> (lane_index[0][0] != lane_index[1][0]))
-  else $error("ud_sched_queue: two vector writes into one RAM");
+      (write_q == 2'b11) |-> (write_index_q[0] != write_index_q[1]))
+  else $error("ud_sched_queue: both lanes write one entry");
 
   a_overflow_arrived :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -9,6 +9,7 @@ module ud_sched_tenant
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
     input  ud_msg_t   [         1:0]                             lane_i,
+    input  ud_fvec_t  [         1:0]                             lane_vec_i,
     input  ud_frame_t                                            frame_i,
     input  logic                                                 enable_i,
     input  logic                                                 faulted_i,
@@ -72,6 +73,7 @@ module ud_sched_tenant
   ctx_mask_t admitted_q, admitted_d;
   ctx_mask_t void_q, void_d;
   ctx_mask_t slot_q, slot_d;
+  ctx_mask_t complete_q, complete_d;
   drop_cause_e cause_q[NumContexts], cause_d[NumContexts];
   logic [NumContexts-1:0][SeqW-1:0] seq_q, seq_d;
   logic [NumContexts-1:0][FrameTagW-1:0] frame_tag_q, frame_tag_d;
@@ -230,6 +232,7 @@ module ud_sched_tenant
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .lane_i          (lane_i),
+      .lane_vec_i      (lane_vec_i),
       .frame_i         (frame_i),
       .reserve_i       (reserve),
       .slot_i          (model_slot_i),
@@ -323,7 +326,9 @@ module ud_sched_tenant
   );
 
   assign score_sel = score_any ? ctx_mask_t'(1) << score_ctx : '0;
-  assign score_valid_o = (|(score_sel & issue_done_q & settled & ~loading_q))
+  // Score a message only once every field of its model has landed, so that a truncation drop
+  // depends on the message and the model alone
+  assign score_valid_o = (|(score_sel & issue_done_q & settled & ~loading_q & complete_q))
       && (credit_q != '0) && !flush;
 
   always_comb begin
@@ -354,7 +359,6 @@ module ud_sched_tenant
     msg_no_d      = msg_no_q;
     outstanding_d = outstanding_q;
     older_d       = older_q;
-    vec_d         = vec_q;
     add_truncated = DropAddW'(q_drop_truncated);
     add_void      = DropAddW'(q_drop_void);
     add_fault     = DropAddW'(q_drop_fault) + DropAddW'(fault_start[0]) + DropAddW'(fault_start[1]);
@@ -373,7 +377,6 @@ module ud_sched_tenant
         seq_d[k]        = bind_seq;
         frame_tag_d[k]  = bind_frame_tag;
         msg_no_d[k]     = bind_msg_no;
-        vec_d[k]        = '0;
         for (int j = 0; j < NumContexts; j++) begin
           older_d[k][j] = 1'b0;
           older_d[j][k] = j != k;
@@ -382,18 +385,16 @@ module ud_sched_tenant
 
       // Take the vector read from the queue
       if (loading_q[k]) begin
-        vec_d[k]     = q_rdata;
         loading_d[k] = 1'b0;
       end
 
       // Follow the message as it arrives and drop it when a referenced field is missing
       for (int l = 0; l < 2; l++) begin
         if (lane_hit[l][k]) begin
-          vec_d[k] = lane_i[l].vec;
           if (lane_done[l]) begin
             arrived_d[k] = 1'b1;
             if (((lane_i[l].absent & desc_i[slot_d[k]].feature_mask) != '0)
-                && !issue_done_d[k] && !drop_d[k] && !admitted_d[k]) begin
+                && !drop_d[k] && !admitted_d[k]) begin
               drop_d[k]  = 1'b1;
               cause_d[k] = DropTruncated;
             end
@@ -453,11 +454,9 @@ module ud_sched_tenant
       admitted_q    <= '0;
       void_q        <= '0;
       slot_q        <= '0;
+      complete_q    <= '0;
       outstanding_q <= '0;
       older_q       <= '0;
-      for (int k = 0; k < NumContexts; k++) begin
-        cause_q[k] <= DropTruncated;
-      end
     end else begin
       busy_q        <= busy_d;
       arrived_q     <= arrived_d;
@@ -467,18 +466,52 @@ module ud_sched_tenant
       admitted_q    <= admitted_d;
       void_q        <= void_d;
       slot_q        <= slot_d;
+      complete_q    <= complete_d;
       outstanding_q <= outstanding_d;
-      cause_q       <= cause_d;
       older_q       <= older_d;
     end
   end
 
-  // Message identity and vectors are qualified by the busy bits
+  // Message identity and vectors are qualified by the busy bits, and the drop cause by the drop bit
   always_ff @(posedge clk_i) begin
+    cause_q     <= cause_d;
     seq_q       <= seq_d;
     frame_tag_q <= frame_tag_d;
     msg_no_q    <= msg_no_d;
     vec_q       <= vec_d;
+  end
+
+  // Load each context's vector from the lane that carries its message or from the queue. The
+  // sources never meet on one context, so they are merged by AND-OR. A bind clears only the
+  // landed and known fields, because a key is never read before its field has landed.
+  for (genvar k = 0; k < NumContexts; k++) begin : g_vec
+    logic take_lane0;
+    logic take_lane1;
+    logic take_queue;
+    logic keep_key;
+    logic keep_state;
+
+    assign take_lane0 = lane_hit[0][k];
+    assign take_lane1 = lane_hit[1][k];
+    assign take_queue = loading_q[k];
+    assign keep_key = !(take_lane0 || take_lane1 || take_queue);
+    assign keep_state = keep_key && !(bind_now && (free_ctx == CtxW'(k)));
+    assign complete_d[k] = (desc_i[slot_d[k]].feature_mask & ~vec_d[k].landed) == '0;
+
+    always_comb begin
+      vec_d[k].key = ({$bits(vec_d[k].key) {take_lane0}} & lane_i[0].vec.key) |
+          ({$bits(vec_d[k].key) {take_lane1}} & lane_i[1].vec.key) |
+          ({$bits(vec_d[k].key) {take_queue}} & q_rdata.key) |
+          ({$bits(vec_d[k].key) {keep_key}} & vec_q[k].key);
+      vec_d[k].known = ({$bits(vec_d[k].known) {take_lane0}} & lane_i[0].vec.known) |
+          ({$bits(vec_d[k].known) {take_lane1}} & lane_i[1].vec.known) |
+          ({$bits(vec_d[k].known) {take_queue}} & q_rdata.known) |
+          ({$bits(vec_d[k].known) {keep_state}} & vec_q[k].known);
+      vec_d[k].landed = ({NumFields{take_lane0}} & lane_i[0].vec.landed)
+          | ({NumFields{take_lane1}} & lane_i[1].vec.landed)
+          | ({NumFields{take_queue}} & q_rdata.landed)
+          | ({NumFields{keep_state}} & vec_q[k].landed);
+    end
   end
 
   assign opvec_o[0] = vec_q[port_ctx[0]];
@@ -591,6 +624,12 @@ module ud_sched_tenant
   else
     $error("ud_sched_tenant %0d: context %0d allocated with rows outstanding", Tenant, alloc_o.ctx);
 
+  a_vec_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vec_sources_exclusive(
+      lane_hit, loading_q
+  ))
+  else $error("ud_sched_tenant %0d: two vectors written into one context", Tenant);
+
   a_admit_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit_i |-> score_valid_o)
   else $error("ud_sched_tenant %0d: admission without a request", Tenant);
@@ -614,6 +653,17 @@ module ud_sched_tenant
       outstanding_q, inc, dec
   )) == 1'b0)
   else $error("ud_sched_tenant %0d: more merges than grants", Tenant);
+
+  function automatic logic vec_sources_exclusive(logic [1:0][NumContexts-1:0] hit, ctx_mask_t load);
+    logic ok;
+    ok = 1'b1;
+    for (int k = 0; k < NumContexts; k++) begin
+      if (32'(hit[0][k]) + 32'(hit[1][k]) + 32'(load[k]) > 1) begin
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
 
   function automatic ctx_mask_t dec_mask(logic [NumBanks-1:0] valid,
                                          logic [NumBanks-1:0][CtxW-1:0] ctx);

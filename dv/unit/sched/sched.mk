@@ -10,10 +10,19 @@ SCHED_VFLAGS := --binary --timing --timescale 1ns/1ps --assert -j 2 --x-assign u
 
 .PHONY: test-sched
 
+# Extra seeds of single tests, as name:seed
+SCHED_SEEDS := line_rate:3115
+
 test-sched: $(SCHED_DIR)/Vtb_ud_sched
 	@echo "Running tb_ud_sched"
 	$(SCHED_DIR)/Vtb_ud_sched +verilator+seed+7 +verilator+rand+reset+2 | tee $(SCHED_DIR)/test.log
-	@grep -Eq '^[0-9]+ passed, 0 failed$$' $(SCHED_DIR)/test.log
+	@for run in $(SCHED_SEEDS); do \
+	  echo "Running tb_ud_sched $$run"; \
+	  $(SCHED_DIR)/Vtb_ud_sched +verilator+seed+7 +verilator+rand+reset+2 \
+	    +TEST=$${run%%:*} +SEED=$${run##*:} | tee -a $(SCHED_DIR)/test.log; \
+	done
+	@test "$$(grep -Ec '^[0-9]+ passed, 0 failed$$' $(SCHED_DIR)/test.log)" = \
+	  "$$(( $(words $(SCHED_SEEDS)) + 1 ))"
 
 $(SCHED_DIR)/Vtb_ud_sched: $(SCHED_SRC) dv/unit/sched/sched.mk
 	@mkdir -p $(SCHED_DIR)

@@ -448,7 +448,9 @@ module tb_ud_sched;
     // the tenant to its good model
     if (fault_tenant >= 0 && cycle == longint'(FaultCommit))
       tenant_cfg[fault_tenant].model_slot = 1'b1;
-    if (fault_cycle >= 0 && cycle == fault_cycle + 3) tenant_cfg[fault_tenant].faulted = 1'b1;
+    if (fault_cycle >= 0 && cycle == fault_cycle + longint'(tc.fault_latch)) begin
+      tenant_cfg[fault_tenant].faulted = 1'b1;
+    end
     if (fault_cycle >= 0 && cycle == fault_cycle + 200) begin
       tenant_cfg[fault_tenant].faulted = 1'b0;
       tenant_cfg[fault_tenant].model_slot = 1'b0;
@@ -640,6 +642,16 @@ module tb_ud_sched;
         check(v.landed[f] && v.key[f] == key_of(seq, f), $sformatf(
               "tenant %0d seq %0d: operand field %0d wrong", t, seq, f));
       end
+    end
+    // A faulted tenant stays stopped from its fault report until the host clears the fault, even
+    // before the register file shows the fault
+    if (t == fault_tenant && fault_cycle >= 0 && recover_cycle < 0) begin
+      check(m.start_cycle < fault_cycle, $sformatf(
+            "tenant %0d seq %0d started in cycle %0d, after the fault, and was granted",
+            t,
+            seq,
+            m.start_cycle
+            ));
     end
     m.last_grant[t] = cycle - 1;
     rows_expected[t]++;
@@ -974,6 +986,7 @@ module tb_ud_sched;
     c.claim_pct = 0;
     c.wheel = 1'b0;
     c.fault = 1'b0;
+    c.fault_latch = 3;
     c.commit = 1'b0;
     c.no_overflow = 1'b0;
     c.latency = 1'b0;
@@ -987,6 +1000,8 @@ module tb_ud_sched;
     test_cfg_t c;
     int passed;
     int failed;
+    string only;
+    int unsigned seed;
     passed = 0;
     failed = 0;
 
@@ -1062,6 +1077,18 @@ module tb_ud_sched;
     c.frames = 60;
     c.type_pct = 100;
     c.ready_pct = 30;
+    list.push_back(c);
+
+    // The register file latches the fault late, so the scheduler alone keeps the tenant stopped
+    c = base_cfg("fault_late_latch", 122);
+    c.tenants = 4;
+    c.fault = 1'b1;
+    c.fault_latch = 40;
+    c.frames = 60;
+    c.type_pct = 100;
+    c.ready_pct = 30;
+    c.gap_pct = 0;
+    c.frame_gap = 4;
     list.push_back(c);
 
     c = base_cfg("commit", 110);
@@ -1215,6 +1242,20 @@ module tb_ud_sched;
     c.credit_max = 60;
     c.claim_pct = 5;
     list.push_back(c);
+
+    // Run one named test on request, optionally on another seed
+    if ($value$plusargs("TEST=%s", only)) begin
+      for (int i = list.size() - 1; i >= 0; i--) begin
+        if (list[i].name != only) list.delete(i);
+      end
+      if (list.size() == 0) begin
+        $display("test %s: no such test", only);
+        failed++;
+      end
+    end
+    if ($value$plusargs("SEED=%d", seed)) begin
+      foreach (list[i]) list[i].seed = seed;
+    end
 
     foreach (list[i]) run_test(list[i], passed, failed);
     $display("%0d passed, %0d failed", passed, failed);

@@ -57,6 +57,7 @@ package ud_sched_tb_pkg;
     int claim_pct;
     bit wheel;
     bit fault;
+    int fault_latch;
     bit commit;
     bit no_overflow;
     bit latency;
