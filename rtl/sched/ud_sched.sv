@@ -40,12 +40,22 @@ module ud_sched
   localparam int unsigned RowEvtW = $bits(evt_o[0].row);
   localparam int unsigned CompareEvtW = $bits(evt_o[0].compares);
 
+  // Grant in the compare or merge stage of a bank
+  typedef struct packed {
+    logic               valid;
+    logic [TenantW-1:0] tenant;
+    logic [CtxW-1:0]    ctx;
+    logic [RowW-1:0]    row;
+    logic               prefix;
+  } pass_t;
+
   // Row table
   logic [NumBanks-1:0][NumRows-1:0][NumFields-1:0] row_mask;
   logic [NumBanks-1:0][NumRows-1:0][LaneW:0] row_lanes;
 
   // Tenant to bank
   logic [NumTenants-1:0][NumBanks-1:0] ready;
+  logic [NumTenants-1:0][NumBanks-1:0] prefix_ready;
   logic [NumTenants-1:0][NumBanks-1:0][RowW-1:0] head_row;
   logic [NumTenants-1:0][NumBanks-1:0][CtxW-1:0] issue_ctx;
   logic [NumTenants-1:0][NumBanks-1:0] issue_port;
@@ -56,13 +66,26 @@ module ud_sched
   logic [NumBanks-1:0] bank_grant;
   logic [NumBanks-1:0][TenantW-1:0] bank_tenant;
   logic [NumBanks-1:0] bank_prefix;
+  logic [NumBanks-1:0] bank_backlogged;
   logic [NumTenants-1:0][NumBanks-1:0] granted;
+  logic [NumTenants-1:0][NumBanks-1:0] granted_prefix;
   logic [NumTenants-1:0][NumBanks-1:0] issued;
   logic [NumTenants-1:0][NumBanks-1:0] merged;
   logic [NumBanks-1:0][CtxW-1:0] issued_ctx;
   logic [NumBanks-1:0] issued_port;
   logic [NumBanks-1:0][CtxW-1:0] merged_ctx;
   grant_t grant_q[NumBanks];
+
+  // Prefix passes and the full passes behind them
+  pass_t [NumBanks-1:0] compare_q;
+  pass_t [NumBanks-1:0] merge_q;
+  pass_t [NumBanks-1:0] merged_q;
+  logic [NumBanks-1:0] compare_counts_q;
+  logic [NumBanks-1:0] merge_counts_q;
+  logic [NumBanks-1:0] merged_resolved_q;
+  logic [NumBanks-1:0] issue_counts;
+  logic [NumBanks-1:0] merge_counts;
+  logic [NumBanks-1:0] merge_resolved;
 
   // Admission, faults and counters
   logic [NumTenants-1:0] score_valid;
@@ -94,9 +117,11 @@ module ud_sched
     assign issued_port[b] = grant_q[b].port;
     assign merged_ctx[b]  = merge_i[b].ctx;
     for (genvar t = 0; t < NumTenants; t++) begin : g_bank_tenant
-      assign granted[t][b] = bank_grant[b] && (bank_tenant[b] == TenantW'(t));
-      assign issued[t][b]  = grant_q[b].valid && (grant_q[b].tenant == TenantW'(t));
-      assign merged[t][b]  = merge_i[b].valid && (merge_i[b].tenant == TenantW'(t));
+      assign granted[t][b] = bank_grant[b] && !bank_prefix[b] && (bank_tenant[b] == TenantW'(t));
+      assign granted_prefix[t][b] = bank_grant[b] && bank_prefix[b]
+          && (bank_tenant[b] == TenantW'(t));
+      assign issued[t][b] = grant_q[b].valid && (grant_q[b].tenant == TenantW'(t));
+      assign merged[t][b] = merge_i[b].valid && (merge_i[b].tenant == TenantW'(t));
     end
   end
 
@@ -119,10 +144,14 @@ module ud_sched
         .table_i         (row_mask),
         .table_write_i   (row_wr_i.valid && row_wr_ready_i),
         .granted_i       (granted[t]),
+        .granted_prefix_i(granted_prefix[t]),
         .issued_i        (issued[t]),
+        .issued_counts_i (issue_counts),
         .issued_ctx_i    (issued_ctx),
         .issued_port_i   (issued_port),
         .merged_i        (merged[t]),
+        .merged_counts_i (merge_counts),
+        .resolved_i      (merge_resolved),
         .merged_ctx_i    (merged_ctx),
         .admit_i         (admit[t]),
         .release_i       (release_i.valid && (release_i.tenant == TenantW'(t))),
@@ -130,6 +159,7 @@ module ud_sched
         .out_credit_i    (out_credit_i[t]),
         .fault_ack_i     (fault_ack[t]),
         .ready_o         (ready[t]),
+        .prefix_ready_o  (prefix_ready[t]),
         .head_row_o      (head_row[t]),
         .issue_ctx_o     (issue_ctx[t]),
         .issue_port_o    (issue_port[t]),
@@ -153,25 +183,28 @@ module ud_sched
   // Bank arbiters and grant registers
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic [NumTenants-1:0] bank_ready;
+    logic [NumTenants-1:0] bank_prefix_ready;
     logic [TenantW-1:0] winner;
 
     for (genvar t = 0; t < NumTenants; t++) begin : g_ready
       assign bank_ready[t] = ready[t][b];
+      assign bank_prefix_ready[t] = prefix_ready[t][b];
     end
 
-    // A host claim in the previous cycle keeps this cycle free of grants
+    // A host claim holds grants to backlogged tenants only
     ud_sched_bank u_bank (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .wheel_i       (wheel_i[b]),
-        .ready_i       (bank_ready),
-        .prefix_ready_i('0),
-        .backlogged_i  (backlogged_o),
-        .weight_i      (weight),
-        .hold_i        (host_claim_i[b]),
-        .grant_o       (bank_grant[b]),
-        .grant_tenant_o(bank_tenant[b]),
-        .grant_prefix_o(bank_prefix[b])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .wheel_i           (wheel_i[b]),
+        .ready_i           (bank_ready),
+        .prefix_ready_i    (bank_prefix_ready),
+        .backlogged_i      (backlogged_o),
+        .weight_i          (weight),
+        .hold_i            (host_claim_i[b]),
+        .grant_o           (bank_grant[b]),
+        .grant_tenant_o    (bank_tenant[b]),
+        .grant_prefix_o    (bank_prefix[b]),
+        .grant_backlogged_o(bank_backlogged[b])
     );
 
     assign winner = bank_tenant[b];
@@ -192,6 +225,60 @@ module ud_sched
     end
 
     assign grant_o[b] = grant_q[b];
+  end
+
+  // Decide which passes count toward completion. A full pass granted while a prefix pass of its
+  // row is in flight counts only if that prefix pass comes back unresolved, in which case the
+  // prefix pass stops counting. Every compare here is between registers, to keep the arbiters
+  // off this path.
+  for (genvar b = 0; b < NumBanks; b++) begin : g_passes
+    pass_t issue_pass;
+    logic  behind_compare;
+    logic  behind_merge;
+    logic  behind_merged;
+    logic  merge_open;
+    logic  take_issue;
+    logic  take_compare;
+
+    assign issue_pass = '{
+            valid: grant_q[b].valid,
+            tenant: grant_q[b].tenant,
+            ctx: grant_q[b].ctx,
+            row: grant_q[b].row,
+            prefix: grant_q[b].prefix
+        };
+
+    // Find the prefix pass ahead of the full pass being presented
+    assign behind_compare = shadows(compare_q[b], issue_pass);
+    assign behind_merge = shadows(merge_q[b], issue_pass);
+    assign behind_merged = shadows(merged_q[b], issue_pass);
+    assign issue_counts[b] = behind_merged ? !merged_resolved_q[b]
+                                           : !(behind_compare || behind_merge);
+
+    // Hand the count of an unresolved prefix pass to the full pass behind it
+    assign merge_open = merge_q[b].prefix && !merge_i[b].resolved;
+    assign take_issue = merge_open && behind_merge;
+    assign take_compare = merge_open && shadows(merge_q[b], compare_q[b]);
+    assign merge_counts[b] = merge_counts_q[b] && !(take_issue || take_compare);
+    assign merge_resolved[b] = merge_q[b].valid && merge_q[b].prefix && merge_i[b].resolved;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        compare_q[b]         <= '0;
+        merge_q[b]           <= '0;
+        merged_q[b]          <= '0;
+        compare_counts_q[b]  <= 1'b0;
+        merge_counts_q[b]    <= 1'b0;
+        merged_resolved_q[b] <= 1'b0;
+      end else begin
+        compare_q[b]         <= issue_pass;
+        merge_q[b]           <= compare_q[b];
+        merged_q[b]          <= merge_q[b];
+        compare_counts_q[b]  <= issue_counts[b] || take_issue;
+        merge_counts_q[b]    <= compare_counts_q[b] || take_compare;
+        merged_resolved_q[b] <= merge_i[b].resolved;
+      end
+    end
   end
 
   // Scoring admission
@@ -223,7 +310,7 @@ module ud_sched
     end
   end
 
-  // Count rows and compares of the grants being presented
+  // Count rows and compares of every grant being presented, prefix passes included
   always_comb begin
     row_count_d     = '0;
     compare_count_d = '0;
@@ -236,6 +323,11 @@ module ud_sched
       end
     end
   end
+
+  function automatic logic shadows(pass_t ahead, pass_t behind);
+    return ahead.valid && ahead.prefix && behind.valid && !behind.prefix
+        && (ahead.tenant == behind.tenant) && (ahead.ctx == behind.ctx) && (ahead.row == behind.row);
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -267,14 +359,56 @@ module ud_sched
   // verilator lint_off SYNCASYNCNET
   for (genvar b = 0; b < NumBanks; b++) begin : g_check
     a_claim_hold :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) host_claim_i[b] |=> !grant_o[b].valid)
-    else $error("ud_sched: grant on bank %0d in the cycle after a host claim", b);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        host_claim_i[b] && bank_grant[b] |-> !bank_backlogged[b])
+    else $error("ud_sched: grant to a backlogged tenant on bank %0d after a host claim", b);
 
     a_grant_ready :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        bank_grant[b] |-> ready[bank_tenant[b]][b])
+        bank_grant[b] |-> (bank_prefix[b] ? prefix_ready[bank_tenant[b]][b]
+                                          : ready[bank_tenant[b]][b]))
     else $error("ud_sched: bank %0d granted a tenant without a ready row", b);
+
+    a_merge_stage :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        merge_i[b].valid == merge_q[b].valid && (!merge_q[b].valid
+        || (merge_i[b].tenant == merge_q[b].tenant && merge_i[b].ctx == merge_q[b].ctx
+        && merge_i[b].prefix == merge_q[b].prefix)))
+    else $error("ud_sched: merge on bank %0d out of step with its grant", b);
   end
+
+  // Check that a granted row compares fields that were there when it was granted
+  grant_t operand_q[NumBanks];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        operand_q[b] <= '0;
+      end
+    end else begin
+      operand_q <= grant_q;
+    end
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_check_operand
+    a_operand_landed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) operand_q[b].valid |-> operand_covers(
+        row_mask[b][operand_q[b].row],
+        opvec_o[operand_q[b].tenant][operand_q[b].port].landed,
+        opvec_o[operand_q[b].tenant][operand_q[b].port].known,
+        operand_q[b].prefix
+    ))
+    else $error("ud_sched: row on bank %0d compares a field that has not arrived", b);
+  end
+
+  function automatic logic operand_covers(logic [NumFields-1:0] mask, logic [NumFields-1:0] landed,
+                                          logic [NumFields-1:0][KnownW-1:0] known, logic prefix);
+    logic [NumFields-1:0] have;
+    for (int f = 0; f < NumFields; f++) begin
+      have[f] = landed[f] || (prefix && (known[f] != '0));
+    end
+    return (mask & ~have) == '0;
+  endfunction
 
   a_score_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -13,15 +13,17 @@ module ud_sched_bank
     input  logic                                         hold_i,
     output logic                                         grant_o,
     output logic           [   TenantW-1:0]              grant_tenant_o,
-    output logic                                         grant_prefix_o
+    output logic                                         grant_prefix_o,
+    output logic                                         grant_backlogged_o
 );
 
   localparam int unsigned WheelW = $clog2(WheelSlots);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     GrantNone,
     GrantReserved,
     GrantPrefix,
+    GrantOwner,
     GrantDeficit
   } grant_kind_e;
 
@@ -36,6 +38,7 @@ module ud_sched_bank
   logic        [NumTenants-1:0]              owner;
   logic        [NumTenants-1:0]              backlogged;
   logic        [NumTenants-1:0]              full_cand;
+  logic        [NumTenants-1:0]              owner_cand;
   logic        [NumTenants-1:0]              prefix_cand;
   logic        [NumTenants-1:0]              deficit_ready;
   logic        [NumTenants-1:0]              deficit_credit;
@@ -87,8 +90,10 @@ module ud_sched_bank
   end
 
   // A tenant inside its share is served only in its own slots, so others never move its timing.
+  // A backlogged owner still takes its own slot, and only the slots their owners leave go round.
   assign full_cand = ~backlogged & owner & ready_i;
   assign prefix_cand = ~backlogged & owner & prefix_ready_i & ~ready_i;
+  assign owner_cand = backlogged & owner & ready_i;
   assign deficit_ready = backlogged & ready_i;
 
   for (genvar t = 0; t < NumTenants; t++) begin : g_credit
@@ -100,17 +105,22 @@ module ud_sched_bank
   assign deficit_cand = refill ? deficit_ready : deficit_credit;
   assign deficit_pick = round_robin(deficit_cand, deficit_last_q);
 
-  // Slot owner first, then its prefix pass, then the backlogged
+  // Slot owner first, then its prefix pass, then the backlogged. A host claim holds only grants
+  // to backlogged tenants, so a forced row write never moves the timing of a tenant inside its
+  // share.
   always_comb begin
     kind           = GrantNone;
     grant_tenant_o = '0;
-    if (hold_i) begin
-      kind = GrantNone;
-    end else if (full_cand != '0) begin
+    if (full_cand != '0) begin
       kind           = GrantReserved;
       grant_tenant_o = wheel_slot.tenant;
     end else if (prefix_cand != '0) begin
       kind           = GrantPrefix;
+      grant_tenant_o = wheel_slot.tenant;
+    end else if (hold_i) begin
+      kind = GrantNone;
+    end else if (owner_cand != '0) begin
+      kind           = GrantOwner;
       grant_tenant_o = wheel_slot.tenant;
     end else if (deficit_cand != '0) begin
       kind           = GrantDeficit;
@@ -120,6 +130,7 @@ module ud_sched_bank
 
   assign grant_o = kind != GrantNone;
   assign grant_prefix_o = kind == GrantPrefix;
+  assign grant_backlogged_o = (kind == GrantOwner) || (kind == GrantDeficit);
 
   // Advance the wheel and track which tenants own slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -166,8 +177,13 @@ module ud_sched_bank
   // Lint counts the reset in disable iff as a synchronous use of it.
   // verilator lint_off SYNCASYNCNET
   a_hold_blocks :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !grant_o)
-  else $error("ud_sched_bank: grant while held");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !grant_backlogged_o)
+  else $error("ud_sched_bank: grant to a backlogged tenant while held");
+
+  a_owner_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (full_cand != '0) || (!hold_i && (owner_cand != '0)) |-> grant_o && owner[grant_tenant_o])
+  else $error("ud_sched_bank: owner with a ready row lost its own slot");
 
   a_grant_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -186,7 +202,7 @@ module ud_sched_bank
 
   a_work_conserving :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !hold_i && ((full_cand | prefix_cand | deficit_ready) != '0) |-> grant_o)
+      ((full_cand | prefix_cand) != '0) || (!hold_i && (deficit_ready != '0)) |-> grant_o)
   else $error("ud_sched_bank: eligible row left idle");
 
   a_one_owner :

@@ -11,20 +11,25 @@ module ud_sched_issue
     input  logic     [NumContexts-1:0][NumContexts-1:0]                older_i,
     input  logic     [NumContexts-1:0]                                 slot_i,
     input  logic     [NumContexts-1:0][  NumFields-1:0]                landed_i,
+    input  logic     [NumContexts-1:0][  NumFields-1:0]                partial_i,
     input  logic                                                       fresh_bind_i,
     input  logic     [       CtxW-1:0]                                 fresh_ctx_i,
     input  logic     [  NumFields-1:0]                                 fresh_landed_i,
+    input  logic     [  NumFields-1:0]                                 fresh_partial_i,
     input  logic                                                       enable_i,
     input  logic                                                       model_valid_i,
     input  logic                                                       model_slot_i,
-    input  ud_desc_t                                                   desc_i        [2],
+    input  ud_desc_t                                                   desc_i          [2],
     input  logic     [   NumBanks-1:0][    NumRows-1:0][NumFields-1:0] table_i,
     input  logic                                                       table_write_i,
     input  logic     [   NumBanks-1:0]                                 granted_i,
+    input  logic     [   NumBanks-1:0]                                 granted_prefix_i,
+    input  logic     [   NumBanks-1:0]                                 resolved_i,
     input  logic     [   NumBanks-1:0]                                 issued_i,
     input  logic     [   NumBanks-1:0][       CtxW-1:0]                issued_ctx_i,
     input  logic     [   NumBanks-1:0]                                 issued_port_i,
     output logic     [   NumBanks-1:0]                                 ready_o,
+    output logic     [   NumBanks-1:0]                                 prefix_ready_o,
     output logic     [   NumBanks-1:0][       RowW-1:0]                head_row_o,
     output logic     [   NumBanks-1:0][       CtxW-1:0]                issue_ctx_o,
     output logic     [   NumBanks-1:0]                                 issue_port_o,
@@ -57,6 +62,7 @@ module ud_sched_issue
   logic [1:0] port_busy;
   logic [1:0][CtxW-1:0] port_ctx_now;
   logic [1:0][NumFields-1:0] port_landed;
+  logic [1:0][NumFields-1:0] port_partial;
   logic idle;
   logic prefetched;
   logic fresh;
@@ -71,11 +77,14 @@ module ud_sched_issue
   ud_rows_t [1:0][NumBanks-1:0] load_rows;
   logic [1:0][NumFields-1:0] fetch_features;
   logic [1:0][NumBanks-1:0] pop;
+  logic [1:0][NumBanks-1:0] prefix_pop;
   logic [1:0][NumBanks-1:0] port_ready;
+  logic [1:0][NumBanks-1:0] port_prefix_ready;
   logic [1:0][NumBanks-1:0][RowW-1:0] port_head_row;
   logic [1:0][NumBanks-1:0] port_left;
   logic [1:0][NumBanks-1:0] port_bad;
   logic [1:0] rows_done;
+  logic [1:0] rows_done_now;
 
   // Banks
   logic [NumBanks-1:0] older_left;
@@ -88,7 +97,7 @@ module ud_sched_issue
   for (genvar p = 0; p < 2; p++) begin : g_port
     assign port_onehot[p] = port_valid_q[p] ? NumContexts'(1) << port_ctx_q[p] : '0;
     assign live[p] = port_valid_q[p] && cand_i[port_ctx_q[p]];
-    assign finished[p] = live[p] && rows_done[p];
+    assign finished[p] = live[p] && rows_done_now[p];
     assign keep[p] = live[p] && !rows_done[p];
   end
 
@@ -135,11 +144,13 @@ module ud_sched_issue
       active[p]       = live[p];
       port_ctx_now[p] = port_ctx_q[p];
       port_landed[p]  = landed_i[port_ctx_q[p]];
+      port_partial[p] = partial_i[port_ctx_q[p]];
     end
     if (fresh) begin
       active[young]       = 1'b1;
       port_ctx_now[young] = fresh_ctx_i;
       port_landed[young]  = fresh_landed_i;
+      port_partial[young] = fresh_partial_i;
     end
   end
 
@@ -212,23 +223,29 @@ module ud_sched_issue
 
     for (genvar b = 0; b < NumBanks; b++) begin : g_pop
       assign pop[p][b] = granted_i[b] && (serve[b] == 1'(p));
+      assign prefix_pop[p][b] = granted_prefix_i[b] && (serve[b] == 1'(p));
     end
 
     ud_sched_rows u_rows (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .table_i    (table_i),
-        .load_i     (load[p]),
-        .load_rows_i(load_rows[p]),
-        .features_i (fetch_features[p]),
-        .active_i   (active[p]),
-        .landed_i   (port_landed[p]),
-        .grant_i    (pop[p]),
-        .ready_o    (port_ready[p]),
-        .head_row_o (port_head_row[p]),
-        .left_o     (port_left[p]),
-        .bad_o      (port_bad[p]),
-        .done_o     (rows_done[p])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .table_i       (table_i),
+        .load_i        (load[p]),
+        .load_rows_i   (load_rows[p]),
+        .features_i    (fetch_features[p]),
+        .active_i      (active[p]),
+        .landed_i      (port_landed[p]),
+        .partial_i     (port_partial[p]),
+        .grant_i       (pop[p]),
+        .prefix_grant_i(prefix_pop[p]),
+        .resolved_i    (resolved_i),
+        .ready_o       (port_ready[p]),
+        .prefix_ready_o(port_prefix_ready[p]),
+        .head_row_o    (port_head_row[p]),
+        .left_o        (port_left[p]),
+        .bad_o         (port_bad[p]),
+        .done_o        (rows_done[p]),
+        .done_now_o    (rows_done_now[p])
     );
   end
 
@@ -237,6 +254,7 @@ module ud_sched_issue
     assign older_left[b] = live[older_q] && port_left[older_q][b];
     assign serve[b] = older_left[b] ? older_q : young;
     assign ready_o[b] = port_ready[serve[b]][b];
+    assign prefix_ready_o[b] = port_prefix_ready[serve[b]][b];
     assign head_row_o[b] = port_head_row[serve[b]][b];
     assign issue_ctx_o[b] = port_ctx_now[serve[b]];
     assign issue_port_o[b] = serve[b];
@@ -285,7 +303,8 @@ module ud_sched_issue
   else $error("ud_sched_issue %0d: younger port is not the next context with rows left", Tenant);
 
   a_grant_active :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (|granted_i) |-> (|live) || fresh)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (|(granted_i | granted_prefix_i)) |-> (|live) || fresh)
   else $error("ud_sched_issue %0d: grant without an issuing context", Tenant);
 
   a_fresh_idle :

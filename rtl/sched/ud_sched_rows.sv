@@ -11,15 +11,24 @@ module ud_sched_rows
     input  logic     [NumFields-1:0]                             features_i,
     input  logic                                                 active_i,
     input  logic     [NumFields-1:0]                             landed_i,
+    input  logic     [NumFields-1:0]                             partial_i,
     input  logic     [ NumBanks-1:0]                             grant_i,
+    input  logic     [ NumBanks-1:0]                             prefix_grant_i,
+    input  logic     [ NumBanks-1:0]                             resolved_i,
     output logic     [ NumBanks-1:0]                             ready_o,
+    output logic     [ NumBanks-1:0]                             prefix_ready_o,
     output logic     [ NumBanks-1:0][   RowW-1:0]                head_row_o,
     output logic     [ NumBanks-1:0]                             left_o,
     output logic     [ NumBanks-1:0]                             bad_o,
-    output logic                                                 done_o
+    output logic                                                 done_o,
+    output logic                                                 done_now_o
 );
 
+  // A prefix grant made in cycle x merges in cycle x+3
+  localparam int unsigned PrefixDelay = 3;
+
   logic [NumBanks-1:0][RowCountW-1:0] rows_left_q;
+  logic [NumBanks-1:0] last_resolved;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic [RowCountW-1:0] rows_left_d;
@@ -32,9 +41,12 @@ module ud_sched_rows
     logic next_valid_q, next_valid_d;
     logic next_bad_q, next_bad_d;
     logic [NumFields-1:0] next_mask_q, next_mask_d;
+    logic tried_q, tried_d;
+    logic [PrefixDelay-1:0] flight_q, flight_d;
     logic [RowW-1:0] fetch_addr;
     logic [NumFields-1:0] fetch_mask;
     logic fetch_bad;
+    logic resolve;
     logic push;
     logic pop;
 
@@ -43,7 +55,9 @@ module ud_sched_rows
     assign fetch_mask = table_i[b][fetch_addr];
     assign fetch_bad = |(fetch_mask & ~features_i);
 
-    assign pop = grant_i[b];
+    // Retire the head on its full grant or when its prefix pass merges resolved
+    assign resolve = flight_q[PrefixDelay-1] && resolved_i[b];
+    assign pop = grant_i[b] || resolve;
     assign push = (fetch_left_q != '0) && !(next_valid_q && !pop);
 
     // Shift the two-row window and refill it
@@ -58,6 +72,8 @@ module ud_sched_rows
       next_valid_d = next_valid_q;
       next_bad_d   = next_bad_q;
       next_mask_d  = next_mask_q;
+      tried_d      = tried_q || prefix_grant_i[b];
+      flight_d     = {flight_q[PrefixDelay-2:0], prefix_grant_i[b]};
 
       if (load_i) begin
         rows_left_d  = load_rows_i[b].count;
@@ -68,6 +84,8 @@ module ud_sched_rows
         next_valid_d = 1'b0;
         fetch_row_d  = load_rows_i[b].first + RowW'(1);
         fetch_left_d = (load_rows_i[b].count != '0) ? load_rows_i[b].count - RowCountW'(1) : '0;
+        tried_d      = 1'b0;
+        flight_d     = '0;
       end else begin
         if (pop) begin
           rows_left_d  = rows_left_q[b] - RowCountW'(1);
@@ -76,6 +94,8 @@ module ud_sched_rows
           head_bad_d   = next_bad_q;
           head_mask_d  = next_mask_q;
           next_valid_d = 1'b0;
+          tried_d      = 1'b0;
+          flight_d     = '0;
         end
         if (push) begin
           fetch_row_d  = fetch_row_q + RowW'(1);
@@ -102,7 +122,8 @@ module ud_sched_rows
         head_valid_q   <= 1'b0;
         head_bad_q     <= 1'b0;
         next_valid_q   <= 1'b0;
-        next_bad_q     <= 1'b0;
+        tried_q        <= 1'b0;
+        flight_q       <= '0;
       end else begin
         rows_left_q[b] <= rows_left_d;
         head_row_q     <= head_row_d;
@@ -111,27 +132,49 @@ module ud_sched_rows
         head_valid_q   <= head_valid_d;
         head_bad_q     <= head_bad_d;
         next_valid_q   <= next_valid_d;
-        next_bad_q     <= next_bad_d;
+        tried_q        <= tried_d;
+        flight_q       <= flight_d;
       end
     end
 
-    // Mask registers are qualified by their valid bits
+    // The look-ahead row is qualified by its valid bit
     always_ff @(posedge clk_i) begin
       head_mask_q <= head_mask_d;
       next_mask_q <= next_mask_d;
+      next_bad_q  <= next_bad_d;
     end
 
     // Test the head row against the landed fields
     assign ready_o[b] = active_i && head_valid_q && !head_bad_q
         && ((head_mask_q & ~landed_i) == '0);
+
+    // Offer one prefix pass per head row once every field it reads has at least its leading bytes.
+    // The arbiter masks it with the ready bit, which keeps a second field reduction off this path.
+    assign prefix_ready_o[b] = active_i && head_valid_q && !head_bad_q && !tried_q
+        && ((head_mask_q & ~(landed_i | partial_i)) == '0);
+
     assign head_row_o[b] = head_row_q;
     assign left_o[b] = rows_left_q[b] != '0;
     assign bad_o[b] = head_valid_q && head_bad_q;
+    assign last_resolved[b] = !left_o[b] || (resolve && (rows_left_q[b] == RowCountW'(1)));
 
 `ifndef SYNTHESIS
     a_pop_ready :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> ready_o[b] && !load_i)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i[b] |-> ready_o[b] && !load_i)
     else $error("ud_sched_rows: grant on bank %0d without a ready head row", b);
+
+    a_prefix_pop :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        prefix_grant_i[b] |-> prefix_ready_o[b] && !ready_o[b] && !grant_i[b] && !load_i)
+    else $error("ud_sched_rows: prefix grant on bank %0d without a prefix-ready head row", b);
+
+    a_resolve_head :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) resolve |-> head_valid_q && tried_q)
+    else $error("ud_sched_rows: prefix result on bank %0d without its head row", b);
+
+    a_one_prefix :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(flight_q))
+    else $error("ud_sched_rows: two prefix passes of one head row on bank %0d", b);
 
     a_window :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -142,5 +185,8 @@ module ud_sched_rows
   end
 
   assign done_o = !(|left_o);
+
+  // Count a row resolved by its prefix pass as done in the cycle of its merge
+  assign done_now_o = &last_resolved;
 
 endmodule

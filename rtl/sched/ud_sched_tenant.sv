@@ -18,10 +18,14 @@ module ud_sched_tenant
     input  logic      [NumBanks-1:0][NumRows-1:0][NumFields-1:0] table_i,
     input  logic                                                 table_write_i,
     input  logic      [NumBanks-1:0]                             granted_i,
+    input  logic      [NumBanks-1:0]                             granted_prefix_i,
     input  logic      [NumBanks-1:0]                             issued_i,
+    input  logic      [NumBanks-1:0]                             issued_counts_i,
     input  logic      [NumBanks-1:0][   CtxW-1:0]                issued_ctx_i,
     input  logic      [NumBanks-1:0]                             issued_port_i,
     input  logic      [NumBanks-1:0]                             merged_i,
+    input  logic      [NumBanks-1:0]                             merged_counts_i,
+    input  logic      [NumBanks-1:0]                             resolved_i,
     input  logic      [NumBanks-1:0][   CtxW-1:0]                merged_ctx_i,
     input  logic                                                 admit_i,
     input  logic                                                 release_i,
@@ -29,6 +33,7 @@ module ud_sched_tenant
     input  logic                                                 out_credit_i,
     input  logic                                                 fault_ack_i,
     output logic      [NumBanks-1:0]                             ready_o,
+    output logic      [NumBanks-1:0]                             prefix_ready_o,
     output logic      [NumBanks-1:0][   RowW-1:0]                head_row_o,
     output logic      [NumBanks-1:0][   CtxW-1:0]                issue_ctx_o,
     output logic      [NumBanks-1:0]                             issue_port_o,
@@ -77,6 +82,7 @@ module ud_sched_tenant
   logic [NumContexts-1:0][FrameTagW-1:0] frame_tag_q, frame_tag_d;
   logic [NumContexts-1:0][MsgNoW-1:0] msg_no_q, msg_no_d;
   logic [NumContexts-1:0][OutstW-1:0] outstanding_q, outstanding_d;
+  logic [NumContexts-1:0][OutstW-1:0] deciding_q, deciding_d;
   logic [NumContexts-1:0][NumContexts-1:0] older_q, older_d;
   ud_fvec_t vec_q[NumContexts], vec_d[NumContexts];
 
@@ -131,6 +137,8 @@ module ud_sched_tenant
   ctx_mask_t issue_cand;
   ctx_mask_t issue_done_now;
   logic [NumContexts-1:0][NumFields-1:0] ctx_landed;
+  logic [NumContexts-1:0][NumFields-1:0] ctx_partial;
+  logic [1:0][NumFields-1:0] lane_partial;
   logic [1:0][CtxW-1:0] port_ctx;
   logic rows_fault;
   logic [15:0] rows_fault_addr;
@@ -138,7 +146,11 @@ module ud_sched_tenant
   // Completion and admission
   logic [NumContexts-1:0][OutstW-1:0] inc;
   logic [NumContexts-1:0][OutstW-1:0] dec;
+  logic [NumContexts-1:0][OutstW-1:0] decide_inc;
+  logic [NumContexts-1:0][OutstW-1:0] decide_dec;
   ctx_mask_t settled;
+  ctx_mask_t deciding_now;
+  ctx_mask_t decided;
   ctx_mask_t score_sel;
   logic [CtxW-1:0] score_ctx;
   logic score_any;
@@ -269,6 +281,28 @@ module ud_sched_tenant
     assign settled[k] = (outstanding_q[k] == '0) && (inc[k] == '0);
   end
 
+  // Count only the passes that decide a row. A full pass behind a resolved prefix pass of its row
+  // is left out, so scoring need not wait for it, but it still holds the context until it merges.
+  always_comb begin
+    decide_inc   = '0;
+    decide_dec   = '0;
+    deciding_now = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (issued_i[b] && issued_counts_i[b]) begin
+        decide_inc[issued_ctx_i[b]]   = decide_inc[issued_ctx_i[b]] + OutstW'(1);
+        deciding_now[issued_ctx_i[b]] = 1'b1;
+      end
+      if (merged_i[b] && merged_counts_i[b]) begin
+        decide_dec[merged_ctx_i[b]] = decide_dec[merged_ctx_i[b]] + OutstW'(1);
+      end
+    end
+  end
+
+  // Flag a deciding pass being presented, because the count is the longer path
+  for (genvar k = 0; k < NumContexts; k++) begin : g_decided
+    assign decided[k] = (deciding_q[k] == '0) && !deciding_now[k];
+  end
+
   // Issuing context
   assign issue_cand = busy_q & ~issue_done_q & ~drop_q & ~void_q;
 
@@ -279,37 +313,57 @@ module ud_sched_tenant
         | (bypass_hit[1][k] ? lane_i[1].vec.landed : '0);
   end
 
+  // Fields with at least their leading bytes known
+  for (genvar l = 0; l < 2; l++) begin : g_lane_partial
+    for (genvar f = 0; f < NumFields; f++) begin : g_field
+      assign lane_partial[l][f] = lane_i[l].vec.known[f] != '0;
+    end
+  end
+
+  for (genvar k = 0; k < NumContexts; k++) begin : g_partial
+    for (genvar f = 0; f < NumFields; f++) begin : g_field
+      assign ctx_partial[k][f] = (vec_q[k].known[f] != '0)
+          || (bypass_hit[0][k] && lane_partial[0][f])
+          || (bypass_hit[1][k] && lane_partial[1][f]);
+    end
+  end
+
   ud_sched_issue #(
       .Tenant(Tenant)
   ) u_issue (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cand_i        (issue_cand),
-      .older_i       (older_q),
-      .slot_i        (slot_q),
-      .landed_i      (ctx_landed),
-      .fresh_bind_i  (|bind_lane),
-      .fresh_ctx_i   (free_ctx),
-      .fresh_landed_i(bind_lane[1] ? lane_i[1].vec.landed : lane_i[0].vec.landed),
-      .enable_i      (enable_i),
-      .model_valid_i (model_valid_i),
-      .model_slot_i  (model_slot_i),
-      .desc_i        (desc_i),
-      .table_i       (table_i),
-      .table_write_i (table_write_i),
-      .granted_i     (granted_i),
-      .issued_i      (issued_i),
-      .issued_ctx_i  (issued_ctx_i),
-      .issued_port_i (issued_port_i),
-      .ready_o       (ready_o),
-      .head_row_o    (head_row_o),
-      .issue_ctx_o   (issue_ctx_o),
-      .issue_port_o  (issue_port_o),
-      .issue_slot_o  (issue_slot_o),
-      .done_o        (issue_done_now),
-      .port_ctx_o    (port_ctx),
-      .fault_o       (rows_fault),
-      .fault_addr_o  (rows_fault_addr)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cand_i          (issue_cand),
+      .older_i         (older_q),
+      .slot_i          (slot_q),
+      .landed_i        (ctx_landed),
+      .partial_i       (ctx_partial),
+      .fresh_bind_i    (|bind_lane),
+      .fresh_ctx_i     (free_ctx),
+      .fresh_landed_i  (bind_lane[1] ? lane_i[1].vec.landed : lane_i[0].vec.landed),
+      .fresh_partial_i (bind_lane[1] ? lane_partial[1] : lane_partial[0]),
+      .enable_i        (enable_i),
+      .model_valid_i   (model_valid_i),
+      .model_slot_i    (model_slot_i),
+      .desc_i          (desc_i),
+      .table_i         (table_i),
+      .table_write_i   (table_write_i),
+      .granted_i       (granted_i),
+      .granted_prefix_i(granted_prefix_i),
+      .resolved_i      (resolved_i),
+      .issued_i        (issued_i),
+      .issued_ctx_i    (issued_ctx_i),
+      .issued_port_i   (issued_port_i),
+      .ready_o         (ready_o),
+      .prefix_ready_o  (prefix_ready_o),
+      .head_row_o      (head_row_o),
+      .issue_ctx_o     (issue_ctx_o),
+      .issue_port_o    (issue_port_o),
+      .issue_slot_o    (issue_slot_o),
+      .done_o          (issue_done_now),
+      .port_ctx_o      (port_ctx),
+      .fault_o         (rows_fault),
+      .fault_addr_o    (rows_fault_addr)
   );
 
   // Offer the oldest unscored context for scoring
@@ -323,7 +377,7 @@ module ud_sched_tenant
   );
 
   assign score_sel = score_any ? ctx_mask_t'(1) << score_ctx : '0;
-  assign score_valid_o = (|(score_sel & issue_done_q & settled & ~loading_q))
+  assign score_valid_o = (|(score_sel & issue_done_q & decided & ~loading_q))
       && (credit_q != '0) && !flush;
 
   always_comb begin
@@ -353,6 +407,7 @@ module ud_sched_tenant
     frame_tag_d   = frame_tag_q;
     msg_no_d      = msg_no_q;
     outstanding_d = outstanding_q;
+    deciding_d    = deciding_q;
     older_d       = older_q;
     vec_d         = vec_q;
     add_truncated = DropAddW'(q_drop_truncated);
@@ -423,6 +478,7 @@ module ud_sched_tenant
 
       // Track rows between grant and merge
       outstanding_d[k] = outstanding_q[k] + inc[k] - dec[k];
+      deciding_d[k]    = deciding_q[k] + decide_inc[k] - decide_dec[k];
 
       // Free a dropped context once its last row has merged
       if (drop_q[k] && settled[k]) begin
@@ -454,6 +510,7 @@ module ud_sched_tenant
       void_q        <= '0;
       slot_q        <= '0;
       outstanding_q <= '0;
+      deciding_q    <= '0;
       older_q       <= '0;
       for (int k = 0; k < NumContexts; k++) begin
         cause_q[k] <= DropTruncated;
@@ -468,6 +525,7 @@ module ud_sched_tenant
       void_q        <= void_d;
       slot_q        <= slot_d;
       outstanding_q <= outstanding_d;
+      deciding_q    <= deciding_d;
       cause_q       <= cause_d;
       older_q       <= older_d;
     end
@@ -614,6 +672,18 @@ module ud_sched_tenant
       outstanding_q, inc, dec
   )) == 1'b0)
   else $error("ud_sched_tenant %0d: more merges than grants", Tenant);
+
+  a_deciding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|outstanding_underflow(
+      outstanding_q, '0, deciding_q
+  )) == 1'b0)
+  else $error("ud_sched_tenant %0d: more deciding passes than passes in flight", Tenant);
+
+  a_deciding_merge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|outstanding_underflow(
+      deciding_q, decide_inc, decide_dec
+  )) == 1'b0)
+  else $error("ud_sched_tenant %0d: more deciding merges than deciding grants", Tenant);
 
   function automatic ctx_mask_t dec_mask(logic [NumBanks-1:0] valid,
                                          logic [NumBanks-1:0][CtxW-1:0] ctx);
