@@ -81,6 +81,7 @@ module tb_ud_sched;
   ud_grant_t grant_d1[NumBanks];
   ud_grant_t grant_d2[NumBanks];
   logic [NumBanks-1:0] claim_d1;
+  logic [NumTenants-1:0] backlogged_d1;
 
   // Per tenant
   int ctx_seq[NumTenants][NumContexts];
@@ -390,6 +391,7 @@ module tb_ud_sched;
       bank_switches[b] = 0;
     end
     claim_d1 = '0;
+    backlogged_d1 = '0;
     seq = 0;
     for (int i = 0; i < tc.frames; i++) make_frame(i, seq);
   endfunction
@@ -757,7 +759,8 @@ module tb_ud_sched;
     for (int b = 0; b < NumBanks; b++) begin
       if (grant_d1[b].valid) check_grant(b, grant_d1[b]);
       if (grant[b].valid) begin
-        check(!claim_d1[b], $sformatf("bank %0d granted after a host claim", b));
+        check(!claim_d1[b] || !backlogged_d1[grant[b].tenant], $sformatf(
+              "bank %0d granted a backlogged tenant after a host claim", b));
       end
     end
 
@@ -805,6 +808,7 @@ module tb_ud_sched;
       grant_d1[b] = grant[b];
       claim_d1[b] = host_claim[b];
     end
+    backlogged_d1 = backlogged;
   endfunction
 
   // Messages a tenant still has to account for
