@@ -89,17 +89,20 @@ Scheduler to comparator banks
 
 ``grant_o[b]`` is a register. A grant valid in cycle *g* is checked
 against the tenant's row range and addresses the node RAM in cycle *g*.
-The RAM data, the row header and the operand vectors are used in cycle
-*g+1*, where the tenant's vector on port ``grant.port`` is selected, each
-lane picks its field, and the compare result is registered. In cycle
+In the same cycle the tenant's vector on port ``grant.port`` and the
+model's feature mask are selected and registered beside the RAM read,
+with one known flag per key byte. In cycle *g+1* each lane picks its
+field from that register, and the compare result is registered. In cycle
 *g+2* the clear masks are decoded and OR-reduced per tree, and
 ``merge_o[b]`` presents them combinationally. The leaf vectors and the
 scheduler's row-done counters take the merge at the end of cycle *g+2*.
 
 Each bank has its own arbiter, ``ud_sched_bank``. It reads the current
-wheel slot and grants the slot's owner when that tenant is not backlogged
-and has a ready row, and otherwise runs deficit round robin among the
-backlogged tenants. The plan's banked tokens were dropped, because with
+wheel slot and grants the slot's owner when it has a ready row, whether
+backlogged or not. Otherwise it grants the owner's prefix pass when the
+owner is not backlogged and its head row is prefix-ready, and otherwise
+it runs deficit round robin among the backlogged tenants. A grant in the
+owner's own slot is not charged to its deficit. The plan's banked tokens were dropped, because with
 them two tenants inside their shares could meet at the start of a burst
 and delay each other by up to seven cycles. Without them a tenant inside
 its share sees the same grant cycles whatever the others do.
@@ -119,10 +122,22 @@ A context that ends without finishing (dropped as truncated, void or
 faulted) stays allocated until its last granted row has merged, so a
 later message can never receive a stale merge.
 
+Each bank's head row keeps a flag for its one prefix pass and a
+three-stage record of where that pass is in the pipeline. A prefix pass
+whose merge comes back resolved retires the head row in the merge cycle.
+The scheduler keeps, per bank, the compare and merge stages of every
+pass, so that a full pass granted while the prefix pass of its row is in
+flight counts toward completion only when the prefix pass comes back
+unresolved. Each context keeps two counts. Passes in flight gate the
+freeing of a dropped context, so a late redundant merge never reaches a
+reused context. Deciding passes gate scoring.
+
 The node RAM of a bank is free in every cycle in which its grant is not
-valid. A host row write uses the first such cycle. After 256 cycles of
-waiting, ``host_claim_o[b]`` is raised in cycle *c*, the scheduler presents
-no grant on bank *b* in cycle *c+1*, and the write takes that cycle.
+valid. A host row write uses the first such cycle, at most one in 64.
+After 256 cycles of waiting, ``host_claim_o[b]`` is raised and held until
+the write. While it is high the scheduler holds every grant of bank *b*
+that would go to a backlogged tenant, and the write takes the first cycle
+without a grant. Leaf RAM writes follow the same rule in ``ud_score``.
 
 Scheduler, leaf vectors and scoring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -132,10 +147,11 @@ Scheduler, leaf vectors and scoring
 is bound to a context.
 
 A context has finished when every bank's row pointer has reached the
-model's row count and every granted row has merged. ``score_req_o`` is
-presented combinationally from the scheduler's registers in the cycle
-after the last merge. The oldest finished context of a tenant is offered
-first, and only while the tenant has output-queue credit. The score unit
+model's row count, every deciding pass has merged and every field of the
+model's feature mask has landed. ``score_req_o`` is presented
+combinationally from the scheduler's registers in the cycle after the
+last merge. Only the oldest live context of a tenant is offered, and only
+while the tenant has output-queue credit, so records keep message order. The score unit
 takes it at the end of a cycle with ``score_ready_o`` high.
 
 ``ud_score`` presents ``exit_req_o[b][h]`` from its registers, only for
@@ -156,7 +172,9 @@ Decide and egress
 from a register. It never stalls, because the scheduler admits a context
 only with a reserved output-queue entry. ``ud_egress`` loads a record into
 the output register straight away when the tenant's queue is empty and
-the register is free or being emptied, and otherwise queues it.
+the register is free or being emptied, and otherwise queues it. A tenant
+counts as backlogged at the output while the scheduler says so, while it
+has cancels to send, or while a second record waits in its queue.
 ``release_o`` frees the context in the cycle the record is written.
 ``out_credit_o[t]`` returns one credit when a record of tenant *t* leaves
 the output register.
@@ -185,10 +203,10 @@ on the last referenced beat, with four trees per bank.
    * - Seven more grants in the busiest bank
      - 7
      - 10
-   * - Node RAM read
+   * - Node RAM read and operand vector select
      - 1
      - 11
-   * - Operand select and compare
+   * - Field select and compare
      - 1
      - 12
    * - Clear masks, merge and row done
@@ -216,4 +234,9 @@ on the last referenced beat, with four trees per bank.
      - 1
      - 23
 
-The record is presented in cycle 23, one cycle inside the 24-cycle target.
+The record is presented in cycle 23, one cycle inside the 24-cycle target,
+as the ``latency`` test measures. The registers added for timing in this
+build (the operand vector beside the node read, and the queue write a
+cycle after the message end) are off this path or share a cycle with
+existing work, so the total is unchanged. A row settled by its prefix
+pass finishes one cycle earlier than its full pass would.

@@ -478,6 +478,8 @@ cycle a bank grants, in this order:
 
 #. The owner of the current slot, when it has a ready row in this bank,
    whether it is backlogged or not.
+#. Otherwise the owner's prefix pass (see `Prefix passes`_), when the
+   owner is not backlogged.
 #. Otherwise a backlogged tenant with a ready row, chosen by deficit round
    robin among backlogged tenants. Each round gives a tenant ``WEIGHT``
    rows (a weight of 0 counts as 1), and every grant costs one row.
@@ -504,10 +506,12 @@ a known prefix, its owner may compare it early, in one of its own slots,
 while it is not backlogged. This is a prefix pass. Each lane compares the
 known bytes from the most significant one and settles when they differ
 from the threshold's. When every lane of the row settles, the row is done
-and is not compared again. Otherwise its full pass follows once the row
-is ready. A row gets at most one prefix pass per message. Prefix passes
-count in ``ROWS`` and ``COMPARES`` like any grant. Results never differ
-from those of full passes.
+and its message can finish without the full pass. Otherwise its full pass
+follows once the row is ready. A full pass granted while the prefix pass
+is still in the pipeline changes nothing when the prefix pass settles the
+row. A row gets at most one prefix pass per message. Every grant counts
+in ``ROWS`` and ``COMPARES``, prefix passes and redundant full passes
+included. Results never differ from those of full passes.
 
 Fitting a reserved share
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -546,8 +550,28 @@ Host writes
 Host writes into node rows and leaf words take cycles that their memory
 would otherwise spend idle, at most one cycle in 64 of a memory. A write
 that has waited 256 cycles takes the next cycle that the memory would
-spend on a backlogged tenant. A write never takes a cycle that a slot
-owner's grant or a tenant that is not backlogged needs.
+spend on a backlogged tenant. A write never takes a cycle that a tenant
+that is not backlogged needs.
+
+Other shared stages
+~~~~~~~~~~~~~~~~~~~
+
+At leaf reads, the cross-bank adder and the top-two network, the work of
+a tenant that is not backlogged goes ahead of the work of backlogged
+tenants. At scoring admission the same holds for tenants that own wheel
+slots, and tenants without slots are admitted in age order. At the output, a tenant goes first when it is
+not backlogged, has no cancels to send and has at most one record waiting,
+in round robin among such tenants. The others share the remaining cycles
+by weighted round robin with ``OUT_WEIGHT`` records a round. Collisions
+between tenants that all go first are possible and lie outside the
+isolation target.
+
+A tenant's records are also gated by its token bucket when
+``BUCKET_RATE`` is not 0. The bucket starts full, gains ``BUCKET_RATE``
+/256 of a record each cycle up to ``BUCKET_DEPTH`` records (a depth of 0
+counts as 1), and a decision record is presented only while the bucket
+holds at least one whole record, which it then spends. Cancels are
+neither held nor charged by the bucket.
 
 Registers
 ---------
