@@ -3,10 +3,11 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in
 it and were given only the requirements and the plan. A second reading of
-the plan and the requirements raised five more cases, listed under R2. Each
-row gives the failing case, its severity, the fix or the reason for none,
-and the test that covers it. A test that has not been written yet is
-marked as such, and its case is listed in the test plan.
+the plan and the requirements raised five more cases, listed under R2, and
+a review of the two changes made during design raised fourteen, listed
+under R3. Each row gives the failing case, its severity, the fix or the
+reason for none, and the test that covers it. A test that has not been
+written yet is marked as such, and its case is listed in the test plan.
 
 First review
 ------------
@@ -43,7 +44,7 @@ First review
      - Data corruption
      - Per-slot in-flight counts. Writes to a slot that is active or in
        flight get SLVERR, and a drained bit per slot tells the host.
-     - ``test-regs`` (descriptor lock). Top-level test not written yet.
+     - ``write_guard``, ``test-regs``
    * - DR-4
      - A referenced field never lands (short message, ``tlast`` cut,
        malformed skip), so the context never finishes and the tenant
@@ -58,7 +59,7 @@ First review
      - Fairness target missed
      - Share is counted in rows. Backlogged tenants are served by deficit
        round robin alone.
-     - Not written yet
+     - ``fairness_equal``, ``fairness_weighted``
    * - DR-6
      - A bad frame closes while one of its records is in scoring or
        decide, which do not check frame tags, so it leaves without a
@@ -67,23 +68,21 @@ First review
      - Frame tag and void bit travel with the work through scoring and
        decide. Records are checked against closed frames at the output
        queue and the output register.
-     - ``bad_frame``. The run that times a bad close against each stage
-       is not written yet.
+     - ``dr6_close_sweep``, ``bad_frame``
    * - DR-7
      - A saturating tenant's cancels go out ahead of everyone and delay
        the latency tenant by about 80 cycles.
      - Isolation breach
      - A tenant's cancels go out in its own arbiter turn.
-     - ``bad_frame`` (cancel order). The isolation run with a bad frame is
-       not written yet.
+     - ``dr7_isolation_bad_frame``, ``cancels_tenants``, ``bad_frame``
    * - DR-8
      - A commit or a field-table write takes effect in mid-message.
      - Data corruption or hang
      - Field entries and the active slot are latched at message start. A
        commit flips only at a message start. Field-table writes to a type
        in use are refused.
-     - ``commit_race``, ``test-ingress`` (latch), ``test-regs`` (field
-       lock)
+     - ``commit_type_race``, ``write_guard``, ``commit_race``,
+       ``test-ingress`` (latch), ``test-regs`` (field lock)
    * - DR-9
      - Partly filled rows make a 2,048-node model set need 88 rows per
        message against 64.
@@ -92,15 +91,15 @@ First review
        its comparators for one cycle. The specification states that the
        figure holds for models in full rows. The overload is absorbed by
        each tenant's own queue.
-     - Not written yet
+     - ``overload_partial``
    * - DR-10
      - Shared one-per-cycle stages (arbiters, host writes, cancels) let a
        bursting tenant delay one inside its share.
      - Isolation breach
      - Tenants that are not backlogged go first at every shared stage.
        Host writes take only idle cycles.
-     - ``isolation_burst`` (saturating tenants). Host load during the
-       run not written yet.
+     - ``isolation_load``, ``isolation_seven``, ``host_load``,
+       ``isolation_burst``
    * - DR-11
      - With one cycle budgeted for grants, eight rows waiting in one bank
        take the decision to 27 cycles.
@@ -114,9 +113,8 @@ First review
        to seven cycles.
      - Latency target missed
      - A prefix pass is made only in the owner's own wheel slot and
-       never costs the full pass its grant. Prefix passes are not built
-       yet.
-     - Not written yet
+       never costs the full pass its grant.
+     - ``prefix_early``, ``prefix_tie``
 
 Second review
 -------------
@@ -178,14 +176,135 @@ Second review
        tenant.
      - ``fault_feature``, ``test-sched``
 
-Changes since the reviews
--------------------------
+Review of the plan changes
+--------------------------
 
-Two changes to the plan were made during design and have not yet had a
-review of their own:
+The two changes made during design (grants only in the owner's wheel
+slots, and the per-bank look-ahead to the next context) were reviewed in
+the same way, from the requirements, the architecture and the interface
+specification only.
 
-* The banked tokens of the bank arbiter were dropped. A tenant that is not
-  backlogged is granted only in its own wheel slots (R2-3, R2-4).
-* Each bank moves on to a tenant's next context as soon as the current one
-  has no rows left in that bank, using the second operand port, so a
-  context switch costs no bank cycle (DR-1).
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix and status
+     - Covering test
+   * - R3-1
+     - Two subscribed messages whose last referenced beats are one cycle apart,
+       each with eight rows in one bank, give the second a latency of 30 cycles
+       although the model fits by the old per-message definition.
+     - Latency target missed
+     - The specification now defines fitting a share by the rows of all
+       messages whose last referenced bytes arrive within eight cycles, over
+       wrapping windows.
+     - ``latency``, ``isolation_load``
+   * - R3-2
+     - A slot owner that becomes backlogged for a moment loses its own slots to
+       deficit round robin. A two-message burst then costs it 21 cycles under
+       saturation, and a longer one drops its messages for good.
+     - Isolation breach
+     - Fixed. The slot owner is granted in its own slot whenever it has a ready
+       row, backlogged or not, and that grant is not charged to its deficit.
+     - ``isolation_seven``, ``isolation_load``, ``test-sched``
+   * - R3-3
+     - A host row write that has waited 256 cycles takes the cycle of a slot
+       owner with a ready row, adding eight cycles to it.
+     - Isolation breach
+     - Fixed. A claimed cycle holds only grants to backlogged tenants, and the
+       claim stays up until the write.
+     - ``isolation_load`` and ``host_load`` (table loads under traffic). No
+       test makes a write wait 256 cycles, so the claim itself is checked only
+       by assertions.
+   * - R3-4
+     - With a commit between them, two messages use disjoint banks, the younger
+       finishes first, and a scorer that admits the oldest finished context
+       sends its record first.
+     - Per-tenant order broken
+     - No change. Scoring admits only the tenant's oldest live context, and it
+       waits until that context has finished.
+     - ``test-sched`` (admission order checked in every test)
+   * - R3-5
+     - A context dropped while it holds the older operand port keeps its rows
+       pending, so the younger context never gets that bank.
+     - Hang
+     - No change. A dropped context stops being a candidate in the next cycle,
+       and the younger context takes over every bank at once.
+     - ``truncated_reuse``, ``test-sched``
+   * - R3-6
+     - A port loads a context in the same cycle as the ingress updates that
+       context, and keeps the vector without the update.
+     - Data corruption
+     - No change. Operand select reads the context's stored vector two cycles
+       after the grant decision, so it holds the update of the load cycle. An
+       assertion now checks in every run that each field a granted row reads
+       has landed, or has a known byte for a prefix pass.
+     - Every top-level test (assertion ``a_operand_landed``)
+   * - R3-7
+     - A fault found on the new model's first row drops messages still running
+       on the old model, and which ones depends on timing.
+     - Specification gap
+     - The specification states that a fault drops every message of the tenant
+       whose record has not entered its output queue, on either model, and that
+       the count of decisions and drops stays exact.
+     - ``fault_feature``, ``fault_partition``
+   * - R3-8
+     - The fairness target had no stated measure, and summing over banks fails
+       for tenants whose rows sit in different banks.
+     - Specification gap
+     - The specification measures share per bank over the cycles that deficit
+       round robin divides.
+     - ``fairness_equal``, ``fairness_weighted``
+   * - R3-9
+     - The isolation target, "alone", "saturate", wrapping windows and the
+       cycle in which backlog is sampled were not defined.
+     - Specification gap
+     - The specification defines alone, saturating tenants and wrapping
+       windows. The cycle in which backlog is sampled is not written down.
+     - ``isolation_load``, ``isolation_seven``
+   * - R3-10
+     - Four trees of one bank in slots of one parity share a leaf sub-bank, and
+       the leaf reads alone take the decision to 25 cycles.
+     - Latency target missed
+     - Fitting a share now also requires at most two trees per leaf sub-bank.
+     - ``latency``
+   * - R3-11
+     - A tenant with many trees holds every leaf sub-bank, and at the output a
+       tenant that is not backlogged waits for its turn among the others.
+     - Isolation breach
+     - Fixed at the output. A tenant with cancels to send or a second record
+       waiting counts as backlogged there. Leaf reads already serve tenants
+       that are not backlogged first. Collisions between tenants that all go
+       first remain, as the specification states.
+     - ``dr7_isolation_bad_frame``
+   * - R3-12
+     - A host leaf write never finds an idle leaf cycle under saturating
+       scoring, so the load port and every commit wait forever.
+     - Hang
+     - Fixed. A leaf write takes any cycle its RAM reads no leaf, and after
+       waiting holds back only a tree that backlogged tenants alone need, at
+       most once in 64 cycles.
+     - Assertions in ``ud_score``, and a probe of 200,000 cycles with up to
+       eight saturating tenants that is not in the suite. No top-level test
+       loads leaves under saturation.
+   * - R3-13
+     - A field of the feature mask that no node tests is cut off, yet the
+       context finishes and its record goes out, or not, depending on other
+       tenants' load.
+     - Data corruption
+     - Fixed. A context is scored only once every field of its feature mask has
+       landed, and a message missing one is dropped as truncated whatever the
+       others do.
+     - ``truncated``, ``truncated_reuse``
+   * - R3-14
+     - The bad-frame rule said no record of the frame is presented after its
+       ``tlast`` beat, but the close reaches the output two cycles later, and a
+       record held by backpressure must stay valid.
+     - Specification gap
+     - The specification gives the cycle boundary (records first presented up
+       to two cycles after the ``tlast`` beat count as sent) and keeps a
+       presented record valid.
+     - ``dr6_close_sweep``, ``bad_back_to_back``, ``jumbo_bad_close``
