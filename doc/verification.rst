@@ -324,5 +324,8 @@ in the README until a test kills them or a proof shows them equivalent.
 Still to be written
 -------------------
 
-The cover points above are not yet instrumented. Every other case of the
-requirements and the design review has a test.
+The cover points above are not yet instrumented as cover properties.
+DR-2 (a later message overtaking one that waits to be queued) is covered
+by ``test-sched`` only, with no top-level test of its own. No test makes
+a host write wait 256 cycles, so the forced write claims are checked by
+assertions only.

@@ -59,26 +59,39 @@ function int total_rows(ud_model model);
 endfunction
 
 // After a drain, every row granted belongs to a decided message, because an overflow drop
-// takes a queued message that has not started. Check ROWS and COMPARES on that basis.
-task check_row_counters(ud_model model);
+// takes a queued message that has not started. A tenant that owns wheel slots may also make
+// one prefix pass per row and message, and a full pass may follow it, so its counts lie
+// between one and two passes per row. A tenant without slots is checked exactly.
+task check_row_counters(ud_model model, bit owns_slots = 1'b1);
   int t = model.tenant;
   int unsigned rows;
   int unsigned compares;
   longint unsigned done = env.board.decisions[t];
   int per_message = total_rows(model);
+  longint unsigned rows_min = done * per_message;
+  longint unsigned compares_min = done * model.node_count();
   env.read_reg(env.tenant_reg(t, TenRows), rows);
   env.read_reg(env.tenant_reg(t, TenCompares), compares);
   env.log.info($sformatf(
-               "tenant %0d: ROWS %0d, COMPARES %0d, expected %0d decisions times %0d rows and %0d lanes",
+               "tenant %0d: ROWS %0d, COMPARES %0d, expected %0d decisions times %0d rows and %0d lanes%s",
                t,
                rows,
                compares,
                done,
                per_message,
-               model.node_count()
+               model.node_count(),
+               owns_slots ? ", up to twice that with prefix passes" : ""
                ));
-  env.log.check_equal(rows, 32'(done * per_message), $sformatf("ROWS[%0d]", t));
-  env.log.check_equal(compares, 32'(done * model.node_count()), $sformatf("COMPARES[%0d]", t));
+  if (!owns_slots) begin
+    env.log.check_equal(rows, 32'(rows_min), $sformatf("ROWS[%0d]", t));
+    env.log.check_equal(compares, 32'(compares_min), $sformatf("COMPARES[%0d]", t));
+  end else begin
+    env.log.check(rows >= rows_min && rows <= 2 * rows_min, $sformatf(
+                  "ROWS[%0d] is %0d, expected %0d to %0d", t, rows, rows_min, 2 * rows_min));
+    env.log.check(
+        compares >= compares_min && compares <= 2 * compares_min, $sformatf(
+        "COMPARES[%0d] is %0d, expected %0d to %0d", t, compares, compares_min, 2 * compares_min));
+  end
 endtask
 
 // Message type with fields at fixed offsets and random formats
@@ -285,7 +298,7 @@ task fairness(int weights[4]);
                  ));
   end
   finish_traffic('{tenants[0], tenants[1], tenants[2], tenants[3], light});
-  foreach (models[k]) check_row_counters(models[k]);
+  foreach (models[k]) check_row_counters(models[k], 1'b0);
   check_row_counters(light_model);
   env.board.report_latency(1'b0);
 

@@ -33,8 +33,14 @@ for ASAP7 at 390.625 MHz.
 - 128 trees of depth up to six in 8,192 nodes, 16-bit leaves, up to eight
   output sums per tenant at 24 bits with saturation, top two classes and
   margin by a compare-and-swap network, and a fire rule.
-- Eight tenants with four evaluation contexts each, partition bounds on
-  rows, tree slots and leaf words, and two model descriptors each.
+- Big-endian fields that straddle a beat resolve a beat early when their
+  leading bytes settle the compare (prefix passes, MSB-first compare).
+- Eight tenants with four evaluation contexts and a 16-entry queue each,
+  reserved wheel slots per bank, deficit round robin by weight for the
+  rest, partition bounds on rows, tree slots and leaf words, and two model
+  descriptors each with an atomic commit at a message boundary.
+- Cancel records for every sent decision of a frame that closes bad, in
+  order, per tenant, and per-tenant token buckets at the output.
 - APB4 registers and a write-only AXI4 port for model tables.
 
 The ports, record format, register map and load map are specified in
@@ -45,105 +51,113 @@ through `sw/include/ud_regs.h`.
 
 ## Building and testing
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
-onnx and onnxruntime, and GNU make. `.ci/run` installs the Python packages
-into a virtual environment in the build folder.
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
+yices, Python 3 with onnx and onnxruntime, and GNU make. `.ci/run`
+installs the Python packages into a virtual environment in the build
+folder.
 
 ```
-make lint     # Verilator -Wall and slang on the full and reduced builds
-make test     # unit and top-level tests, and the onnxruntime check
-make elab     # Yosys reads the design and checks latches, loops and drivers
-make mutants  # planted one-line faults against their catching tests
+make lint      # Verilator -Wall and slang on the full and reduced builds
+make test      # unit and top-level tests, and the onnxruntime check
+make elab      # Yosys reads the design and checks latches, loops and drivers
+make coverage  # top-level tests with line coverage, 90% of RTL lines and branches
+make formal    # SymbiYosys proofs under formal/
+make mutants   # planted one-line faults against their catching tests
+make synth     # Yosys and OpenSTA at ASAP7, unit by unit, then the reduced top
 ```
 
-The test command is `make test`.
+The test command is `make test`. CI (`.ci/run`) runs lint, test, elab,
+coverage, formal and mutants. `make synth` runs outside CI.
 
 ## Measured results
 
 Latency is counted in cycles from the feed beat that carries a message's
-last referenced byte to `dec_tvalid`, with the gateway always ready. Each
-figure comes from a top-level test that `make test` runs (seed 1 unless
-given).
+last referenced byte to `dec_tvalid`. Each figure comes from a top-level
+test that `make test` runs on seed 1.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
-| Latency, 32-tree model, eight rows in one bank waiting on the last beat | 24 cycles | 23 cycles, isolated and back to back (640 records) | `latency` |
-| Isolation, tenant inside its share alone, then with a bursting tenant, then with six saturating tenants | alone + 2 cycles, records identical | 23, 23 and 24 cycles worst case, records bit-identical in all three runs | `isolation_burst` |
-| Throughput, 64-byte messages back to back in 1,472-byte payloads, 64 full rows | zero drops | zero drops, 600 records, latency 19 cycles | `throughput` |
-| One tenant, random 32-tree model, random messages at line rate, 70% gateway ready | every record matches | 2,122 records matched | `random_line_rate` |
-| Reference model against onnxruntime | exact sums | 2,142 vectors equal | `onnx-check` |
-| Fairness over 10,000-message windows | within 5% of weight | not measured yet | none |
+| Latency, 32-tree model, eight rows in one bank waiting on the last beat | 24 cycles | 23 cycles (640 records) | `latency` |
+| Isolation, alone and beside seven saturating tenants and a table load | alone + 2, records identical | 23 and 23 cycles, 716 records identical | `isolation_seven` |
+| Isolation, alone and beside six saturating tenants, a bursting tenant and a table load | alone + 2, records identical | 23 and 24 cycles, 635 records identical | `isolation_load` |
+| Isolation with the saturating tenants' frames closing bad (644 cancels) | alone + 2, records identical | 23, 23 and 23 cycles | `dr7_isolation_bad_frame` |
+| Throughput, one tenant with 64 full rows, back-to-back 64-byte messages | zero drops | zero drops, 600 records | `throughput` |
+| Throughput, eight tenants with 256-node models | zero drops | zero drops, 9,600 records | `throughput_eight` |
+| Throughput, four tenants with 512-node models | zero drops | zero drops, 4,800 records | `throughput_four` |
+| Fairness, weights 3:3:3:3 and 1:2:3:6, mixed row fill | within 5% of weight over 10,000-message windows | within 0.01% over five windows each | `fairness_equal`, `fairness_weighted` |
+| Overload, 2,048 nodes in 106 rows per message (DR-9) | drops counted, tenant inside its share unchanged | 3,139 of 9,200 dropped and counted, 1,150 records identical to alone | `overload_partial` |
+| Prefix resolution, leading bytes that settle every compare | a beat early | 3 cycles earlier than tied bytes, with two idle cycles before the last beat | `prefix_early` |
+| Model loads and commits under traffic | other tenants unchanged | 1,123 records a tenant identical, worst latency 22 with and without loads | `host_load` |
+| One tenant, random 32-tree model, random messages at line rate | every record matches | 2,122 records matched | `random_line_rate` |
+| Reference model against onnxruntime | exact sums | equal on every vector | `onnx-check` |
 
-The last `make test` ended with `506 passed, 0 failed`, the sum of the
-18 top-level tests, the four unit and model suites and the onnxruntime
-check.
+@TESTSUM@
 
-Synthesis with `make synth` (Yosys with `read_slang` to ASAP7 RVT cells,
-OpenSTA at the slow corner for setup and the fast corner for hold, before
-placement, with ideal clocks and no wire load) gave these figures at
-2.56 ns. RAMs are fakeram and fakeregfile macros.
+`make coverage` measured @COVLINES@ of RTL lines and @COVBRANCH@ of
+branches over 17 top-level tests. `make formal` proves the exit-leaf
+finder, the top-two network and the cancel drain (see the test plan).
 
-| Top | Size | Cells | Setup slack (ps) | Hold slack (ps) |
-|---|---|---|---|---|
-| `ud_ingress` | full | 74,761 | +652 | +37 |
-| `ud_sched` | full | 686,589 | -2,044 | +36 |
-| `ud_cmp` | full | 926,537 | not finished | not finished |
-| `ud_leafvec` | full | 221,558 | +1,013 | +36 |
-| `ud_score` | full | 90,404 | +417 | +39 |
-| `ud_decide` | full | 5,085 | +470 | +49 |
-| `ud_egress` | full | 96,670 | +165 | +36 |
-| `ud_regs` | full | 126,087 | +771 | +37 |
-| `ud_top` | reduced (`UD_REDUCED`) | 529,546 | -1,794 | +1 |
+Synthesis uses Yosys with `read_slang` to ASAP7 RVT cells, OpenROAD
+`repair_design` for slew and capacitance, and OpenSTA at the slow corner
+for setup and the fast corner for hold, before placement, with ideal
+clocks and no wire load, at 2.56 ns. RAMs are fakeram and fakeregfile
+macros. Input ports are timed in groups of 1,000, because OpenSTA slows
+down badly with tens of thousands of constrained inputs. The comparator
+array is timed as one of its eight identical banks (`ud_cmp_bank`),
+because the whole array did not finish.
 
-`syn/config.mk` sets up the stock OpenROAD flow at the reduced size. Layout
-has not been run.
+| Top | Size | Cells | Setup slack (ps) | Hold slack (ps) | Run |
+|---|---|---|---|---|---|
+| `ud_ingress` | full | 75,257 | +644 | +39 | without repair |
+| `ud_sched` | full | 686,589 | -2,044 | +36 | before this build's changes |
+| `ud_sched_tenant` | one of eight | 75,847 | -555 | +31 | without repair, hierarchy kept |
+| `ud_cmp_bank` | one of eight | 117,989 | +590 | +31 | with repair |
+| `ud_leafvec` | full | 221,558 | +1,013 | +36 | without repair |
+| `ud_score` | full | 90,446 | +419 | +39 | without repair |
+| `ud_decide` | full | 5,085 | +470 | +49 | without repair |
+| `ud_egress` | full | 94,201 | +164 | +37 | without repair |
+| `ud_regs` | full | 126,188 | +774 | +37 | without repair |
+| `ud_top` | reduced (`UD_REDUCED`) | @TOPCELLS@ | @TOPSETUP@ | @TOPHOLD@ | with repair |
+
+Every figure comes from `syn/synth.sh`, which `make synth` calls for each
+top. Rows marked "without repair" were run before the repair step was
+added and have not been repeated. `syn/config.mk` sets up the stock
+OpenROAD flow at the reduced size. Layout has not been run.
 
 ## Known issues
 
 Each line is a feature not yet built, a target not yet met or measured,
 or a weakness found by a test, a probe or by reading the design.
 
-- Prefix resolution is not built. The comparators already compare over the
-  known bytes and report pending lanes, but the scheduler never issues a
-  prefix pass, so a big-endian field split across beats resolves only when
-  it has landed.
-- The fairness test over 10,000-message windows (DR-5), the overload run
-  with partly filled rows (DR-9) and an isolation run with a concurrent
-  host table load (DR-10) are not written.
-- Host writes into node and leaf memories take idle cycles, or force one
-  cycle after 256 cycles of waiting. Cycles that would serve only a
-  backlogged tenant are not yet offered to the node memories.
-- With eight tenants at full load, the scheduler's unit test on a shifted
-  seed (3115, not in the suite) drops 11 messages of its lowest-weight
-  tenant. A probe traced most idle bank cycles to messages queued behind
-  four busy contexts while scoring admission takes one context a cycle for
-  all tenants.
-- Timing: `ud_sched` misses 2.56 ns by 2,044 ps in `make synth`. The worst
-  path runs from the queue's entry match into the write port of the queue
-  RAM. `ud_cmp`'s timing run did not finish. The whole design is near two
-  million cells at full size, far past what the flow lays out here, and
-  `make pnr` does not exist yet.
-- Coverage and formal targets are not built.
-- Two changes to the plan (grants only in the owner's wheel slots, and the
-  per-bank look-ahead to the next context) have not had a review of their
-  own yet.
-- The isolation run with six saturating tenants adds one cycle to the
-  latency tenant's worst case (24 against 23 alone), which is inside the
-  two-cycle limit but on the 24-cycle target.
+- Timing: the scheduler does not meet 2.56 ns. A tenant timed alone
+  (`ud_sched_tenant`, hierarchy kept) misses by 555 ps after two rounds
+  of fixes (from -1,407 ps), on the queue RAM write enable through the
+  pop and occupancy logic, and its score request and readiness outputs
+  follow at -448 and -214 ps. The whole `ud_sched` has not been timed
+  since these changes, and its last figure (-2,044 ps) predates them.
+  @TOPISSUE@
+- The whole eight-bank `ud_cmp` has not been synthesized and timed; one
+  bank has. The design is near two million cells at full size, far past
+  what the flow lays out here, and `make pnr` does not exist yet.
+- `ud_sched_rows` reads a 32-to-1 mux of 32-bit row masks per port and
+  bank, which dominates the scheduler's cell count; sharing one table
+  read per bank was not done.
+- A straddling row of a tenant inside its share now takes up to two bank
+  cycles per message (its prefix pass and a redundant full pass). Both
+  count in `ROWS` and `COMPARES`.
+- The test plan's cover points are not instrumented as cover properties,
+  so the coverage run counts lines and branches only.
+- No test makes a host write wait 256 cycles, so the forced node and leaf
+  write claims are checked only by assertions and, for leaf writes, by a
+  probe that is not in the suite.
+- The cycle in which backlog is sampled for a grant is not written in the
+  specification.
 - Commit checks cannot check leaf ranges, because the tree table is not
   read at commit. Leaf addresses are checked at run time only.
-- Tests not written yet: a bad `tlast` timed so that a record of the frame
-  sits at each pipeline stage in turn (DR-6), the isolation run with a bad
-  frame full of the saturating tenants' decisions (DR-7), back-to-back bad
-  frames while cancels drain, a frame of more than 256 messages, a commit
-  racing queued messages of a type the new model drops (DR-8), the SLVERR
-  on rewriting the old descriptor at the top level (DR-3), and rate-limited
-  tenants.
-- Mutants: seven of the 30 survive their catching tests and are listed in
-  `dv/mutants/survivors.txt`. Five drop the reset of a data register that
-  is read only under a reset valid bit, one changes the token bucket,
-  which no test exercises yet, and one moves the clearing of the
-  scheduler's own fault flag into a window no test reaches. Two more survivors are waived in
-  `dv/mutants/waived.txt` with the argument for their equivalence. No
-  equivalence has been proved with eqy or mcy.
-
+- The scheduler's unit test shows banks idle while a queued message has a
+  ready row but no free context, at eight-tenant full load. Such a row
+  cannot be granted without a context, and no message is dropped.
+- `ud_sched_tenant.sv` holds 560 lines of logic in 763 lines, near the
+  size limit of the house style.
+- The two waived mutants are proved equivalent at the reduced size only
+  (`scripts/mutant_proof.sh`, outside CI).
