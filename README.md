@@ -119,6 +119,24 @@ because the whole array did not finish.
 | `ud_regs` | full | 126,188 | +774 | +37 | without repair |
 | `ud_top` | reduced (`UD_REDUCED`) | @TOPCELLS@ | @TOPSETUP@ | @TOPHOLD@ | with repair |
 
+The largest submodules, in generic Yosys gates before mapping (the
+`submodules.txt` report that `syn/synth.sh` writes), measured before this
+build's scheduler changes:
+
+| Unit | Gates | Largest parts |
+|---|---|---|
+| `ud_cmp` (eight banks) | 749,947 | field muxes 293,632, bank logic 186,740, vector muxes 138,240, leaf masks 67,328, lanes 59,904 |
+| `ud_sched` | 627,157 | tenants 236,312, row windows 191,632, queues 150,416, bank arbiters 19,000 |
+| `ud_leafvec` | 408,784 | leaf-vector flops and merge 405,856, finders 2,928 |
+| `ud_regs` | 107,664 | commit check 32,888, descriptors 20,720, tenant registers 17,840 |
+| `ud_ingress` | 71,597 | field extractors 41,280, parser 30,317 |
+| `ud_egress` | 70,141 | queues and arbiter 40,045, cancels 24,040, finders 6,056 |
+| `ud_score` | 69,061 | leaf banks 31,196, control 27,685, sums 10,148 |
+| `ud_decide` | 5,712 | control 2,601, top-two 1,884 |
+
+Since then the scheduler's queue and context loads shrank a tenant from
+88,002 to 75,847 mapped cells.
+
 Every figure comes from `syn/synth.sh`, which `make synth` calls for each
 top. Rows marked "without repair" were run before the repair step was
 added and have not been repeated. `syn/config.mk` sets up the stock
