@@ -317,7 +317,11 @@ while the testbench's cycle watchdog does. The 30 rows were drawn once by
 ``make mutants-draw``, half of them on control lines, and later draws only
 add rows. A unit's rows run once that unit's own tests pass
 (``dv/mutants/enabled.txt``). Up to two survivors may be waived with the
-argument for their equivalence (``dv/mutants/waived.txt``). Other
+argument for their equivalence (``dv/mutants/waived.txt``). The two
+waived rows are proved equivalent at the reduced size by
+``scripts/mutant_proof.sh``, a SymbiYosys k-induction miter of
+``ud_egress`` with and without the mutated line, which runs outside CI
+because each proof takes about a quarter of an hour. Other
 survivors are listed as known issues in ``dv/mutants/survivors.txt`` and
 in the README until a test kills them or a proof shows them equivalent.
 

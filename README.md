@@ -89,13 +89,16 @@ test that `make test` runs on seed 1.
 | Prefix resolution, leading bytes that settle every compare | a beat early | 3 cycles earlier than tied bytes, with two idle cycles before the last beat | `prefix_early` |
 | Model loads and commits under traffic | other tenants unchanged | 1,123 records a tenant identical, worst latency 22 with and without loads | `host_load` |
 | One tenant, random 32-tree model, random messages at line rate | every record matches | 2,122 records matched | `random_line_rate` |
-| Reference model against onnxruntime | exact sums | equal on every vector | `onnx-check` |
+| Reference model against onnxruntime | exact sums | 2,142 vectors equal | `onnx-check` |
 
-@TESTSUM@
+The last `make test`, in a clean-clone run of `.ci/run`, ended with
+`536 passed, 0 failed`: the 40 top-level tests, the unit and model
+suites, and 2,142 vectors of the onnxruntime check.
 
-`make coverage` measured @COVLINES@ of RTL lines and @COVBRANCH@ of
-branches over 17 top-level tests. `make formal` proves the exit-leaf
-finder, the top-two network and the cancel drain (see the test plan).
+`make coverage` measured 98.1% of RTL lines (2,123 of 2,164) and 97.8% of
+branches (1,295 of 1,324) over 17 top-level tests, as Verilator counts
+them. `make formal` proves the exit-leaf finder, the top-two network and
+the cancel drain (see the test plan).
 
 Synthesis uses Yosys with `read_slang` to ASAP7 RVT cells, OpenROAD
 `repair_design` for slew and capacitance, and OpenSTA at the slow corner
@@ -117,7 +120,7 @@ because the whole array did not finish.
 | `ud_decide` | full | 5,085 | +470 | +49 | without repair |
 | `ud_egress` | full | 94,201 | +164 | +37 | without repair |
 | `ud_regs` | full | 126,188 | +774 | +37 | without repair |
-| `ud_top` | reduced (`UD_REDUCED`) | @TOPCELLS@ | @TOPSETUP@ | @TOPHOLD@ | with repair |
+| `ud_top` | reduced (`UD_REDUCED`) | 517,249 | +513 | +1 | with repair |
 
 The largest submodules, in generic Yosys gates before mapping (the
 `submodules.txt` report that `syn/synth.sh` writes), measured before this
@@ -153,7 +156,10 @@ or a weakness found by a test, a probe or by reading the design.
   pop and occupancy logic, and its score request and readiness outputs
   follow at -448 and -214 ps. The whole `ud_sched` has not been timed
   since these changes, and its last figure (-2,044 ps) predates them.
-  @TOPISSUE@
+  The reduced top, which holds the same tenant logic for two tenants,
+  meets 2.56 ns after repair (+513 ps setup, +1 ps hold), so the tenant
+  figure may mostly reflect unbuffered nets, but that has not been shown
+  at full size.
 - The whole eight-bank `ud_cmp` has not been synthesized and timed; one
   bank has. The design is near two million cells at full size, far past
   what the flow lays out here, and `make pnr` does not exist yet.
