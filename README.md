@@ -98,7 +98,9 @@ suites, and 2,142 vectors of the onnxruntime check.
 `make coverage` measured 98.1% of RTL lines (2,123 of 2,164) and 97.8% of
 branches (1,295 of 1,324) over 17 top-level tests, as Verilator counts
 them. `make formal` proves the exit-leaf finder, the top-two network and
-the cancel drain (see the test plan).
+the cancel drain (see the test plan). `make mutants` kills 28 of the 30
+planted faults in `dv/mutants/mutants.tsv`. The other two are waived and
+proved equivalent at the reduced size.
 
 Synthesis uses Yosys with `read_slang` to ASAP7 RVT cells, OpenROAD
 `repair_design` for slew and capacitance, and OpenSTA at the slow corner
