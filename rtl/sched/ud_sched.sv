@@ -68,6 +68,8 @@ module ud_sched
   logic [NumBanks-1:0][TenantW-1:0] bank_tenant;
   logic [NumBanks-1:0] bank_prefix;
   logic [NumBanks-1:0] bank_backlogged;
+  logic [NumBanks-1:0][NumTenants-1:0] bank_has_slot;
+  logic [NumTenants-1:0] reserved;
   logic [NumTenants-1:0][NumBanks-1:0] granted;
   logic [NumTenants-1:0][NumBanks-1:0] granted_prefix;
   logic [NumTenants-1:0][NumBanks-1:0] issued;
@@ -212,7 +214,8 @@ module ud_sched
         .grant_o           (bank_grant[b]),
         .grant_tenant_o    (bank_tenant[b]),
         .grant_prefix_o    (bank_prefix[b]),
-        .grant_backlogged_o(bank_backlogged[b])
+        .grant_backlogged_o(bank_backlogged[b]),
+        .has_slot_o        (bank_has_slot[b])
     );
 
     assign winner = bank_tenant[b];
@@ -289,7 +292,14 @@ module ud_sched
     end
   end
 
-  // Scoring admission
+  // Scoring admission, with priority for tenants that own a wheel slot in some bank
+  always_comb begin
+    reserved = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      reserved |= bank_has_slot[b];
+    end
+  end
+
   ud_sched_admit #(
       .score_req_t(score_req_t)
   ) u_admit (
@@ -298,7 +308,7 @@ module ud_sched
       .valid_i     (score_valid),
       .tag_i       (score_tag),
       .backlogged_i(backlogged_o),
-      .wheel_i     (wheel_i),
+      .reserved_i  (reserved),
       .ready_i     (score_ready_i),
       .score_req_o (score_req_o),
       .take_o      (admit)

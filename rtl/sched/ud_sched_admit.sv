@@ -5,48 +5,26 @@ module ud_sched_admit
 #(
     parameter type score_req_t = ud_score_req_t
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic           [NumTenants-1:0] valid_i,
-    input  ud_tag_t                         tag_i       [NumTenants],
-    input  logic           [NumTenants-1:0] backlogged_i,
-    input  ud_wheel_bank_t                  wheel_i     [  NumBanks],
-    input  logic                            ready_i,
-    output score_req_t                      score_req_o,
-    output logic           [NumTenants-1:0] take_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic       [NumTenants-1:0] valid_i,
+    input  ud_tag_t                     tag_i       [NumTenants],
+    input  logic       [NumTenants-1:0] backlogged_i,
+    input  logic       [NumTenants-1:0] reserved_i,
+    input  logic                        ready_i,
+    output score_req_t                  score_req_o,
+    output logic       [NumTenants-1:0] take_o
 );
 
-  logic [NumTenants-1:0] reserved;
-  logic [NumTenants-1:0] reserved_q;
   logic [NumTenants-1:0] urgent;
   logic [NumTenants-1:0] pool;
   logic [TenantW-1:0] last_q;
   logic [TenantW-1:0] pick;
   logic picked;
 
-  // Find the tenants that own a wheel slot in some bank
-  always_comb begin
-    reserved = '0;
-    for (int b = 0; b < NumBanks; b++) begin
-      for (int i = 0; i < WheelSlots; i++) begin
-        if (wheel_i[b][i].valid) begin
-          reserved[wheel_i[b][i].tenant] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reserved_q <= '0;
-    end else begin
-      reserved_q <= reserved;
-    end
-  end
-
   // Serve tenants inside a reserved share first. A tenant without wheel slots has no latency to
   // protect, and putting it ahead would starve a backlogged tenant of the contexts it frees.
-  assign urgent = valid_i & ~backlogged_i & reserved_q;
+  assign urgent = valid_i & ~backlogged_i & reserved_i;
   assign pool   = (urgent != '0) ? urgent : valid_i;
 
   // Round robin from the tenant after the last one served

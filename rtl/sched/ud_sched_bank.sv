@@ -14,7 +14,8 @@ module ud_sched_bank
     output logic                                         grant_o,
     output logic           [   TenantW-1:0]              grant_tenant_o,
     output logic                                         grant_prefix_o,
-    output logic                                         grant_backlogged_o
+    output logic                                         grant_backlogged_o,
+    output logic           [NumTenants-1:0]              has_slot_o
 );
 
   localparam int unsigned WheelW = $clog2(WheelSlots);
@@ -130,6 +131,7 @@ module ud_sched_bank
 
   assign grant_o = kind != GrantNone;
   assign grant_prefix_o = kind == GrantPrefix;
+  assign has_slot_o = has_slot_q;
   assign grant_backlogged_o = (kind == GrantOwner) || (kind == GrantDeficit);
 
   // Advance the wheel and track which tenants own slots
