@@ -217,56 +217,137 @@ final line with its pass and fail counts.
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench with Verilator line
-coverage, runs the tests named by ``COV_TESTS`` in the Makefile, merges
-their data and counts the lines and branches of the files under ``rtl/``.
-It fails when either figure is below 90%. Lines that are never hit are
-written to ``uncovered.txt`` in the coverage folder. An exclusion is a
-line range in ``dv/coverage/exclusions.txt`` with its reason, and there
-are none.
+``make coverage`` builds the top-level testbench with Verilator line and
+user coverage, runs the tests named by ``COV_TESTS`` in the Makefile and
+merges their data with ``verilator_coverage``.
+``scripts/coverage_report.py`` then judges the merged data, which is kept
+with the report in ``build/coverage``. The run fails in any of these
+cases:
+
+* lines or branches of the files under ``rtl/`` below 90%
+* a cover property neither hit nor waived
+* no coverage data, or a line of a test's data file that cannot be parsed
+* a cover point of the test plan without a cover property, or without a
+  point in the data
+
+Lines and branches that are never hit are written to ``uncovered.txt``.
+An exclusion is a line range in ``dv/coverage/exclusions.txt`` with its
+reason, and there are none.
 
 Cover points
 ------------
 
-Each cover point names a case that the tests must reach. They are not yet
-instrumented as cover properties, so no run counts them yet.
+Each cover point is instrumented as SVA ``cover property`` statements,
+one for every case that the point names. The covers are placed in bind
+modules under ``dv/cover/``, which are bound to the RTL modules by module
+name and read their internal signals, so the RTL itself holds no covers.
+Every cover is named after its point, with the case as a suffix where the
+point has more than one.
+
+The report counts the covers from the user points of the merged coverage
+data file, because ``get_coverage()`` returns 0 in Verilator. It prints
+every cover with its hit count. Verilator adds up the hits of all
+instances of a cover, so a cover bound into a per-tenant or per-bank
+module counts every tenant or bank together. It also merges the points of
+one source line, which is why each case is a statement of its own and not
+one statement in a generate loop.
+
+A cover that no existing test reaches is listed in
+``dv/coverage/waivers.txt`` with the stimulus that would hit it, and a
+cover that cannot be reached by design is listed with the argument. The
+report names a waived cover that is hit, so that you can remove its
+waiver.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
      - Case
+     - Covers
    * - ``cp_field_width``
-     - Fields of 1, 2, 3 and 4 bytes, crossed with signedness and byte
-       order
+     - A field of 1, 2, 3 and 4 bytes landing, crossed with signedness
+       and byte order
+     - ``cp_field_width_W_S_O`` for width W, S ``signed`` or
+       ``unsigned`` and O ``big`` or ``little`` (16 covers)
    * - ``cp_field_straddle``
      - A big-endian field split across two beats
+     - ``cp_field_straddle``
    * - ``cp_prefix_tie``
-     - A straddling field whose known prefix equals the threshold's
+     - A prefix pass whose known leading bytes equal the threshold's
+     - ``cp_prefix_tie``
    * - ``cp_two_messages_beat``
      - A beat holding the tail of one message and the head of the next
+     - ``cp_two_messages_beat``
    * - ``cp_header_split``
-     - A header whose length byte is byte 7 of a beat
+     - A message started from a length byte in byte 7 of a beat
+     - ``cp_header_split``
    * - ``cp_truncated``
-     - A message cut by ``tlast`` in mid-field and in mid-header
+     - A message cut by ``tlast`` in mid-field, and a header cut by
+       ``tlast`` after its length byte
+     - ``cp_truncated_field``, ``cp_truncated_header``
    * - ``cp_malformed``
-     - A malformed header and a malformed ``tkeep`` pattern
+     - A malformed header (a length below 8 or a nonzero reserved field),
+       and a malformed ``tkeep`` pattern
+     - ``cp_malformed_header``, ``cp_malformed_keep``
    * - ``cp_port_switch``
      - An issuing-context switch held while a grant on the port is in
        flight
+     - ``cp_port_switch``
    * - ``cp_queue_full``
      - A tenant's queue full with its oldest entry dropped
+     - ``cp_queue_full``
    * - ``cp_tie``
-     - Equal top scores
+     - Equal top scores of two classes below ``nout``
+     - ``cp_tie``
    * - ``cp_saturation``
-     - A class sum saturated at either end
+     - A class sum saturated at the top and at the bottom
+     - ``cp_saturation_high``, ``cp_saturation_low``
    * - ``cp_backpressure``
-     - A full output queue holding its own tenant's scoring admission
+     - A finished context held from scoring only because its tenant's
+       output queue has no free entry
+     - ``cp_backpressure``
    * - ``cp_commit_race``
      - A commit taking effect while messages of the old model are in
        flight
+     - ``cp_commit_race``
    * - ``cp_bad_frame``
-     - A frame closing bad with records of it at every pipeline stage
+     - A frame closing bad with a record of it at every pipeline stage
+     - One cover per stage, listed below
+
+A record of a frame that closes bad can be at any of these stages in the
+closing cycle, and each stage has its own cover.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Where the record is
+   * - ``cp_bad_frame_arriving``
+     - A scheduler context whose message ends in the closing update
+   * - ``cp_bad_frame_queued``
+     - An entry of the tenant's feature-vector queue
+   * - ``cp_bad_frame_issuing``
+     - A context that has arrived and still has rows to issue
+   * - ``cp_bad_frame_waiting``
+     - A context with every row issued, waiting for scoring
+   * - ``cp_bad_frame_admitting``
+     - A context admitted to scoring in the closing cycle
+   * - ``cp_bad_frame_scoring``
+     - A job of the leaf fetch in ``ud_score``
+   * - ``cp_bad_frame_summing``
+     - The first stage of the cross-bank adder
+   * - ``cp_bad_frame_sums``
+     - The class sums at the input of ``ud_decide``
+   * - ``cp_bad_frame_deciding``
+     - The first stage of ``ud_decide``
+   * - ``cp_bad_frame_arrival``
+     - The record arriving at ``ud_egress``
+   * - ``cp_bad_frame_head``
+     - The head register of the tenant's output queue
+   * - ``cp_bad_frame_stored``
+     - The store behind that head
+   * - ``cp_bad_frame_sent``
+     - Already sent, so that cancels are owed
 
 Formal proofs
 -------------

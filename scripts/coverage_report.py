@@ -60,14 +60,24 @@ def read_plan(path):
     with open(path) as handle:
         lines = handle.read().splitlines()
     points = []
-    inside = False
+    section = False
+    table = False
     for number, line in enumerate(lines):
         underline = number + 1 < len(lines) and re.fullmatch(r"-{3,}", lines[number + 1])
         if underline:
-            inside = line.strip() == "Cover points"
+            section = line.strip() == "Cover points"
+            table = False
             continue
+        if not section:
+            continue
+
+        # Take the rows of the table headed "Cover point" only
+        if line.strip().startswith(".. list-table::"):
+            table = False
+        elif re.fullmatch(r"\s*\* - Cover point", line):
+            table = True
         match = re.fullmatch(r"\s*\* - ``(cp_\w+)``", line)
-        if inside and match:
+        if table and match:
             points.append(match.group(1))
     if not points:
         raise CoverageError(f"{path} has no Cover points section with cp_ names")
@@ -75,12 +85,22 @@ def read_plan(path):
 
 
 def read_covers(folder):
-    """Return every labelled cover property of the bind files, in file order."""
-    covers = []
-    files = sorted(glob.glob(os.path.join(folder, "*.sv")))
+    """Return every labelled cover property of the bind files, in the order of their file list."""
+    listing = os.path.join(folder, "cover.f")
+    if not os.path.exists(listing):
+        raise CoverageError(f"file list {listing} is missing")
+    with open(listing) as handle:
+        files = [line.strip() for line in handle if line.strip() and not line.startswith("//")]
+    found = sorted(glob.glob(os.path.join(folder, "*.sv")))
+    unlisted = set(os.path.normpath(path) for path in found) - set(os.path.normpath(path) for path in files)
+    if unlisted:
+        raise CoverageError(f"{listing} leaves out {', '.join(sorted(unlisted))}")
     if not files:
-        raise CoverageError(f"no bind files in {folder}")
+        raise CoverageError(f"no bind files in {listing}")
+    covers = []
     for path in files:
+        if not os.path.exists(path):
+            raise CoverageError(f"{listing} names {path}, which is missing")
         with open(path) as handle:
             text = handle.read()
         for name in re.findall(r"\b(cp_\w+)\s*:\s*cover\s+property\b", text):

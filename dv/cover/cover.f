@@ -1,8 +1,8 @@
 dv/cover/ud_cover_ingress.sv
-dv/cover/ud_cover_cmp_bank.sv
-dv/cover/ud_cover_sched_issue.sv
-dv/cover/ud_cover_sched_queue.sv
 dv/cover/ud_cover_sched_tenant.sv
+dv/cover/ud_cover_sched_queue.sv
+dv/cover/ud_cover_sched_issue.sv
+dv/cover/ud_cover_cmp_bank.sv
 dv/cover/ud_cover_score.sv
 dv/cover/ud_cover_score_sum.sv
 dv/cover/ud_cover_decide.sv
