@@ -244,9 +244,11 @@ name and read their internal signals, so the RTL itself holds no covers.
 Every cover is named after its point, with the case as a suffix where the
 point has more than one.
 
-The report counts the covers from the user points of the merged coverage
-data file, because ``get_coverage()`` returns 0 in Verilator. It prints
-every cover with its hit count. Verilator adds up the hits of all
+The report takes the cover points from the first table below and the
+covers from the bind files listed in ``dv/cover/cover.f``, so a new bind
+file must be listed there. It counts the covers from the user points of
+the merged coverage data file, because ``get_coverage()`` returns 0 in
+Verilator, and prints every cover with its hit count. Verilator adds up the hits of all
 instances of a cover, so a cover bound into a per-tenant or per-bank
 module counts every tenant or bank together. It also merges the points of
 one source line, which is why each case is a statement of its own and not
@@ -256,7 +258,7 @@ A cover that no existing test reaches is listed in
 ``dv/coverage/waivers.txt`` with the stimulus that would hit it, and a
 cover that cannot be reached by design is listed with the argument. The
 report names a waived cover that is hit, so that you can remove its
-waiver.
+waiver. No cover is waived at present.
 
 .. list-table::
    :header-rows: 1
