@@ -22,6 +22,8 @@ module ud_cover_cmp_bank
   assign checks_off = !rst_ni;
 
   // Look for a lane whose known leading bytes equal its threshold's
+  // The node's leaf position is not read
+  // verilator lint_off UNUSEDSIGNAL
   always_comb begin
     prefix_tie = 1'b0;
     for (int l = 0; l < NumLanes; l++) begin
@@ -43,6 +45,7 @@ module ud_cover_cmp_bank
       end
     end
   end
+  // verilator lint_on UNUSEDSIGNAL
 
   cp_prefix_tie :
   cover property (@(posedge clk_i) disable iff (checks_off)

@@ -6,15 +6,16 @@ module ud_cover_decide
     parameter int unsigned ValW     = SumW + 1,
     parameter int unsigned NumCands = 4
 ) (
-    input logic                               clk_i,
-    input logic                               rst_ni,
-    input ud_frame_t                          frame_i,
-    input ud_sums_t                           sums_i,
-    input logic                               first_valid_q,
-    input ud_tag_t                            first_tag_q,
-    input logic      [NumCands-1:0][ValW-1:0] cand_val_q,
-    input logic      [         1:0]           top,
-    input logic      [         1:0]           runner
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input ud_frame_t                           frame_i,
+    input logic                                sums_valid,
+    input logic      [FrameTagW-1:0]           sums_tag,
+    input logic                                first_valid_q,
+    input logic      [FrameTagW-1:0]           first_tag,
+    input logic      [ NumCands-1:0][ValW-1:0] cand_val_q,
+    input logic      [          1:0]           top,
+    input logic      [          1:0]           runner
 );
 
   localparam logic [ValW-1:0] Excluded = {1'b1, {(ValW - 1) {1'b0}}};
@@ -33,11 +34,11 @@ module ud_cover_decide
   // Records of a bad frame between the sums and the record
   cp_bad_frame_sums :
   cover property (@(posedge clk_i) disable iff (checks_off)
-      closing_bad && sums_i.valid && (sums_i.tag.frame_tag == frame_i.frame_tag));
+      closing_bad && sums_valid && (sums_tag == frame_i.frame_tag));
 
   cp_bad_frame_deciding :
   cover property (@(posedge clk_i) disable iff (checks_off)
-      closing_bad && first_valid_q && (first_tag_q.frame_tag == frame_i.frame_tag));
+      closing_bad && first_valid_q && (first_tag == frame_i.frame_tag));
 
 endmodule
 
@@ -45,9 +46,10 @@ bind ud_decide ud_cover_decide u_cover (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .frame_i      (frame_i),
-    .sums_i       (sums_i),
+    .sums_valid   (sums_i.valid),
+    .sums_tag     (sums_i.tag.frame_tag),
     .first_valid_q(first_valid_q),
-    .first_tag_q  (first_tag_q),
+    .first_tag    (first_tag_q.frame_tag),
     .cand_val_q   (cand_val_q),
     .top          (top),
     .runner       (runner)

@@ -10,7 +10,8 @@ module ud_cover_egress
     input logic                                                   clk_i,
     input logic                                                   rst_ni,
     input ud_frame_t                                              frame_i,
-    input ud_dec_t                                                dec_i,
+    input logic                                                   dec_valid,
+    input logic      [ FrameTagW-1:0]                             dec_tag,
     input logic      [NumTenants-1:0]                             head_valid_q,
     input logic      [NumTenants-1:0][    EntryW-1:0]             head_q,
     input logic      [NumTenants-1:0][StoreDepth-1:0][EntryW-1:0] store_q,
@@ -36,6 +37,8 @@ module ud_cover_egress
   assign closing_bad = frame_i.valid && frame_i.bad;
 
   // Find queued records of the closing frame
+  // Only the frame tag of an entry is read
+  // verilator lint_off UNUSEDSIGNAL
   always_comb begin
     head_hit  = 1'b0;
     store_hit = 1'b0;
@@ -56,11 +59,12 @@ module ud_cover_egress
       end
     end
   end
+  // verilator lint_on UNUSEDSIGNAL
 
   // Records of a bad frame at the output
   cp_bad_frame_arrival :
   cover property (@(posedge clk_i) disable iff (checks_off)
-      closing_bad && dec_i.valid && (dec_i.tag.frame_tag == frame_i.frame_tag));
+      closing_bad && dec_valid && (dec_tag == frame_i.frame_tag));
 
   cp_bad_frame_head :
   cover property (@(posedge clk_i) disable iff (checks_off) closing_bad && head_hit);
@@ -74,7 +78,8 @@ bind ud_egress ud_cover_egress u_cover (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .frame_i     (frame_i),
-    .dec_i       (dec_i),
+    .dec_valid   (dec_i.valid),
+    .dec_tag     (dec_i.tag.frame_tag),
     .head_valid_q(head_valid_q),
     .head_q      (head_q),
     .store_q     (store_q),

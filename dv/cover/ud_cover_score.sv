@@ -5,13 +5,13 @@ module ud_cover_score
 #(
     parameter int unsigned NumJobs = 4
 ) (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input ud_frame_t                   frame_i,
-    input ud_score_req_t               score_req_i,
-    input logic                        load,
-    input logic          [NumJobs-1:0] job_valid_q,
-    input ud_tag_t       [NumJobs-1:0] job_tag_q
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input ud_frame_t                 frame_i,
+    input logic      [FrameTagW-1:0] request_tag,
+    input logic                      load,
+    input logic      [  NumJobs-1:0] job_valid_q,
+    input ud_tag_t   [  NumJobs-1:0] job_tag_q
 );
 
   logic checks_off;
@@ -28,7 +28,7 @@ module ud_cover_score
   // Records of a bad frame entering and inside the leaf fetch
   cp_bad_frame_admitting :
   cover property (@(posedge clk_i) disable iff (checks_off)
-      closing_bad && load && (score_req_i.tag.frame_tag == frame_i.frame_tag));
+      closing_bad && load && (request_tag == frame_i.frame_tag));
 
   cp_bad_frame_scoring :
   cover property (@(posedge clk_i) disable iff (checks_off) closing_bad && (job_hit != '0));
@@ -39,7 +39,7 @@ bind ud_score ud_cover_score u_cover (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .frame_i    (frame_i),
-    .score_req_i(score_req_i),
+    .request_tag(score_req_i.tag.frame_tag),
     .load       (load),
     .job_valid_q(job_valid_q),
     .job_tag_q  (job_tag_q)

@@ -9,7 +9,7 @@ module ud_cover_score_sum
     input logic                                  rst_ni,
     input ud_frame_t                             frame_i,
     input logic                                  half_valid_q,
-    input ud_tag_t                               half_tag_q,
+    input logic      [ FrameTagW-1:0]            half_tag,
     input logic      [NumClasses-1:0]            sat,
     input logic      [NumClasses-1:0][WideW-1:0] total
 );
@@ -33,7 +33,7 @@ module ud_cover_score_sum
 
   cp_bad_frame_summing :
   cover property (@(posedge clk_i) disable iff (checks_off)
-      half_valid_q && frame_i.valid && frame_i.bad && (half_tag_q.frame_tag == frame_i.frame_tag));
+      half_valid_q && frame_i.valid && frame_i.bad && (half_tag == frame_i.frame_tag));
 
 endmodule
 
@@ -42,7 +42,7 @@ bind ud_score_sum ud_cover_score_sum u_cover (
     .rst_ni      (rst_ni),
     .frame_i     (frame_i),
     .half_valid_q(half_valid_q),
-    .half_tag_q  (half_tag_q),
+    .half_tag    (half_tag_q.frame_tag),
     .sat         (sat),
     .total       (total)
 );
