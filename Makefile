@@ -12,14 +12,19 @@ SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
 VENV ?= $(BUILD)/venv
-JOBS ?= $(shell n=$$(nproc); echo $$(( n < 6 ? n : 6 )))
-TEST_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? 1 : n / 2 < 5 ? n / 2 : 5 )))
+NPROC := $(shell nproc)
+MEM_GIB := $(shell awk '/^MemAvailable:/ { print int($$2 / 1048576) }' /proc/meminfo)
+TEST_JOBS ?= $(shell n=$(NPROC); echo $$(( n < 4 ? 2 : n / 2 < 5 ? n / 2 : 5 )))
+# Mutant rows run at once, at most one a core and one per 2 GiB of free memory
+MUTANT_JOBS ?= $(shell n=$(NPROC) m=$$(( $(MEM_GIB) / 2 )); n=$$(( m < n ? m : n )); echo $$(( n < 1 ? 1 : n )))
 
-# Compile Verilator models through ccache where it is installed
+# Compile Verilator models through ccache where it is installed. Every copy under the
+# repository shares the cache, and the folder is left out of the hash, so a mutant copy
+# compiles only the files that its line changes.
 OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
 export OBJCACHE
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
-export CCACHE_BASEDIR ?= $(abspath $(BUILD))
+export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_NOHASHDIR := 1
 
 # Test fragments as file:target, the longest first because they run in
@@ -48,10 +53,10 @@ help:
 	@echo "  make lint          Verilator -Wall and slang on the shipped and reduced builds"
 	@echo "  make test          unit, model and top-level tests, then the onnxruntime check"
 	@echo "  make elab          Yosys (read_slang) elaboration: latches, loops, undriven and multiple drivers"
-	@echo "  make coverage      top-level tests with line coverage; 90% of RTL lines and branches"
+	@echo "  make coverage      top-level tests with line coverage (reusing those of make test); 90% of RTL lines and branches"
 	@echo "  make formal        SymbiYosys proofs under formal/, each must pass"
 	@echo "  make onnx-check    top-level random test with +ONNX_DUMP, then dv/onnx/onnx_check.py"
-	@echo "  make mutants       the mutant table dv/mutants/mutants.tsv, enabled units only"
+	@echo "  make mutants       the mutant table dv/mutants/mutants.tsv, enabled units only (IDS=3,4 for some rows)"
 	@echo "  make mutants-draw  draw the 30 mutants once (refuses when the table has rows)"
 	@echo "  make mutants-add COUNT=n  append n newly drawn rows to the table"
 	@echo "  make venv          Python environment with onnx and onnxruntime in $(VENV)"
@@ -80,7 +85,8 @@ COV_TESTS ?= smoke:1 fields:1 ties:1 depth:1 dr1_back_to_back:1 random_line_rate
   fault_feature:1 truncated_reuse:1 fault_partition:1
 coverage:
 	@rm -rf $(BUILD)/logs-cov
-	@$(MAKE) --no-print-directory -f dv/tb/tb.mk test-top BUILD=$(BUILD) COVERAGE=1 TOP_TESTS="$(COV_TESTS)"
+	@$(MAKE) --no-print-directory -f dv/tb/tb.mk test-top BUILD=$(BUILD) COVERAGE=1 \
+	  LOG_DIR=$(BUILD)/logs-cov TOP_REUSE=$(BUILD)/logs TOP_TESTS="$(COV_TESTS)"
 	@$(PYTHON) scripts/coverage_report.py --logs $(BUILD)/logs-cov --out $(BUILD)/coverage
 
 # Proofs
@@ -113,8 +119,8 @@ venv:
 
 # Mutation testing
 mutants:
-	@MAKE="$(MAKE)" $(PYTHON) scripts/mutants_run.py --build "$(BUILD)/mutants" \
-	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
+	@MAKE="$(MAKE)" TOP_JOBS=2 TOP_PAR=2 $(PYTHON) scripts/mutants_run.py --build "$(BUILD)/mutants" \
+	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) $(if $(IDS),--ids $(IDS))
 
 mutants-draw:
 	@$(PYTHON) scripts/mutants_draw.py --build "$(BUILD)/mutants-draw" --count 30

@@ -10,6 +10,8 @@ import shutil
 import subprocess
 import sys
 
+from mutants_run import locate
+
 UNITS = ["ingress", "sched", "cmp", "leafvec", "score", "decide", "egress", "regs"]
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "control", "test"]
 
@@ -209,6 +211,16 @@ def builds(root, build, path, number, new_line, rtl_list, top):
     return result.returncode == 0
 
 
+def current_line(root, row):
+    # Follow a drawn line that edits have moved, so that it is not drawn again
+    path = os.path.join(root, row["file"])
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        number, _ = locate(handle.read().split("\n"), row)
+    return number
+
+
 def catching_test(root, unit):
     if os.path.exists(os.path.join(root, "dv", "unit", unit, f"{unit}.mk")):
         return f"test-{unit}"
@@ -242,6 +254,7 @@ def main():
               "Use make mutants-add COUNT=n to add rows.")
         return 1
     used = {(row["file"], int(row["line"])) for row in rows}
+    used |= {(row["file"], number) for row in rows if (number := current_line(args.root, row))}
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
 
     # Check that the unmutated design elaborates

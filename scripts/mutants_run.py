@@ -57,53 +57,88 @@ def copy_tree(root, dest, exclude):
     subprocess.run(command + [root.rstrip("/") + "/", dest.rstrip("/") + "/"], check=True)
 
 
-def run_test(tree, test, timeout, log_path):
-    # Run the catching test in a tree and classify the outcome
+def run_step(tree, command, timeout, log_path, mode):
+    command = ["timeout", "--kill-after=10", str(int(timeout))] + command
+    start = time.monotonic()
+    with open(log_path, mode) as log:
+        log.write(f"mutants: {' '.join(command)}\n")
+        log.flush()
+        status = subprocess.run(command, cwd=tree, stdout=log, stderr=subprocess.STDOUT).returncode
+    return status, time.monotonic() - start
+
+
+def run_test(tree, test, limits, log_path):
+    # Build the top-level model on its own first, so that its time is not taken from the test
     words = shlex.split(test)
     target, variables = words[0], words[1:]
-    command = ["timeout", "--kill-after=10", str(int(timeout)), os.environ.get("MAKE", "make"),
-               "--no-print-directory", "-f", fragment_of(target), target, "BUILD=build"] + variables
-    start = time.monotonic()
-    with open(log_path, "w") as log:
-        status = subprocess.run(command, cwd=tree, stdout=log, stderr=subprocess.STDOUT).returncode
-    elapsed = time.monotonic() - start
-    with open(log_path, errors="replace") as log:
-        text = log.read()
+    make = [os.environ.get("MAKE", "make"), "--no-print-directory", "-f", fragment_of(target)]
+    build_time = 0.0
+    mode = "w"
+    if target == "test-top":
+        status, build_time = run_step(tree, make + ["build-top", "BUILD=build"] + variables,
+                                      limits["build"], log_path, mode)
+        mode = "a"
+        if status in (124, 137):
+            return "build time-out", build_time, 0.0
+        if status != 0:
+            with open(log_path, errors="replace") as log:
+                text = log.read()
+            outcome = "no-build" if BUILD_ERROR.search(text) else f"error (build exit {status})"
+            return outcome, build_time, 0.0
 
+    # Run the catching test and classify the outcome
+    status, test_time = run_step(tree, make + [target, "BUILD=build"] + variables,
+                                 limits["test"], log_path, mode)
+    with open(log_path, errors="replace") as log:
+        lines = log.read().split("\n")
     if status in (124, 137):
-        return "timeout", elapsed
-    failed_checks = sum(int(match.group(2)) for line in text.split("\n")
-                        if (match := CLOSING.match(line)))
-    ran = any(CLOSING.match(line) for line in text.split("\n"))
-    runtime_error = any(RUNTIME_ERROR.search(line) for line in text.split("\n"))
+        return "timeout", build_time, test_time
+    failed_checks = sum(int(match.group(2)) for line in lines if (match := CLOSING.match(line)))
+    ran = any(CLOSING.match(line) for line in lines)
+    runtime_error = any(RUNTIME_ERROR.search(line) for line in lines)
     if failed_checks or runtime_error:
-        return "killed", elapsed
+        return "killed", build_time, test_time
     if status == 0 and ran:
-        return "survived", elapsed
-    if not ran and BUILD_ERROR.search(text):
-        return "no-build", elapsed
-    return f"error (exit {status}, no test result)", elapsed
+        return "survived", build_time, test_time
+    if not ran and BUILD_ERROR.search("\n".join(lines)):
+        return "no-build", build_time, test_time
+    return f"error (exit {status}, no test result)", build_time, test_time
+
+
+def squeeze(text):
+    return " ".join(text.split())
+
+
+def locate(lines, row):
+    # Find the row's old text at its drawn line or, when edits moved it, nearest to that line
+    number = int(row["line"])
+    wanted = squeeze(row["old"])
+    codes = [squeeze(line.split("//")[0]) for line in lines]
+    if number <= len(codes) and codes[number - 1] == wanted:
+        return number, None
+    found = [index + 1 for index, code in enumerate(codes) if code == wanted]
+    if not found:
+        return None, "line is gone"
+    found.sort(key=lambda candidate: abs(candidate - number))
+    if len(found) > 1 and abs(found[0] - number) == abs(found[1] - number):
+        return None, f"old text found at lines {found[0]} and {found[1]}, equally near {number}"
+    return found[0], f"line moved from {number} to {found[0]}"
 
 
 def apply(tree, row):
     path = os.path.join(tree, row["file"])
     if not os.path.exists(path):
-        return False
+        return None, f"line is gone, {row['file']} is missing"
     with open(path) as handle:
         lines = handle.read().split("\n")
-    # Take the drawn line, or the one line that still holds its text when edits above moved it
-    number = int(row["line"])
-    codes = [line.split("//")[0].strip() for line in lines]
-    if number > len(lines) or codes[number - 1] != row["old"]:
-        found = [index + 1 for index, code in enumerate(codes) if code == row["old"]]
-        if len(found) != 1:
-            return False
-        number = found[0]
+    number, note = locate(lines, row)
+    if number is None:
+        return None, note
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    return True
+    return number, note
 
 
 def main():
@@ -115,7 +150,10 @@ def main():
     parser.add_argument("--survivors", default="dv/mutants/survivors.txt")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=6)
-    parser.add_argument("--timeout", type=float, default=900)
+    parser.add_argument("--timeout", type=float, default=900,
+                        help="longest test run of one row, in seconds")
+    parser.add_argument("--build-timeout", type=float, default=3600,
+                        help="longest top-level model build of one row, in seconds")
     parser.add_argument("--ids", default="", help="run only these ids, comma separated")
     args = parser.parse_args()
     root = os.path.abspath(args.root)
@@ -138,6 +176,10 @@ def main():
         return 1
     if args.ids:
         wanted = set(args.ids.split(","))
+        unknown = sorted(wanted - {row["id"] for row in rows})
+        if unknown:
+            say(f"mutants: FAILED, no row with id {', '.join(unknown)}")
+            return 1
         rows = [row for row in rows if row["id"] in wanted]
     say(f"mutants: {len(rows)} rows in {args.table}; units enabled: "
         + (", ".join(f"{unit} ({reason})" for unit, reason in enabled.items()) or "none"))
@@ -153,63 +195,96 @@ def main():
         say("mutants: no enabled mutant to run")
         return 0
 
-    # Keep the ccache shared between copies
+    # Share one ccache between the copies and the main build. With the base folder above
+    # every copy and the folder left out of the hash, a copy hits on every unchanged file.
     if shutil.which("ccache"):
         os.environ.setdefault("OBJCACHE", "ccache")
-    os.environ["CCACHE_DIR"] = os.environ.get("CCACHE_DIR", os.path.join(build, "ccache"))
-    os.environ["CCACHE_BASEDIR"] = build
+    os.environ.setdefault("CCACHE_DIR", os.path.join(root, "build", "ccache"))
+    os.environ["CCACHE_BASEDIR"] = os.path.commonpath([root, build])
     os.environ["CCACHE_NOHASHDIR"] = "1"
+    say(f"mutants: compiler cache {os.environ.get('OBJCACHE') or 'none'}, "
+        f"{os.environ['CCACHE_DIR']}")
     exclude = ["build"]
     if build.startswith(root + os.sep):
         exclude.append(os.path.relpath(build, root).split(os.sep)[0])
 
     # Run every catching test once on the unmutated copy
     base = os.path.join(build, "base")
-    # Start the baseline from an empty build folder, so that its time is a
-    # fair reference for the time-out of each mutant
     copy_tree(root, base, exclude)
     shutil.rmtree(os.path.join(base, "build"), ignore_errors=True)
     os.makedirs(os.path.join(base, "build"))
-    baseline = {}
-    for test in sorted({row["test"] for row in rows}):
-        say(f"mutants: baseline {test} on the unmutated copy")
-        name = re.sub(r"[^\w.-]+", "_", test)
-        outcome, elapsed = run_test(base, test, args.timeout, os.path.join(build, f"base-{name}.log"))
-        say(f"mutants: baseline {test}: {outcome} in {elapsed:.0f} s")
-        if outcome != "survived":
-            say(f"mutants: FAILED, {test} does not pass unmutated, log {build}/base-{name}.log")
-            return 1
-        baseline[test] = elapsed
+    tests = sorted({row["test"] for row in rows})
+    first_limits = {"build": args.build_timeout, "test": args.timeout}
 
-    # Run the mutants in parallel, each in its own copy
+    def run_baseline(test):
+        name = re.sub(r"[^\w.-]+", "_", test)
+        say(f"mutants: baseline {test} on the unmutated copy")
+        # Give each top-level set its own log folder, because the sets run at once in one tree
+        variant = f"{test} LOG_DIR=build/logs-{name}" if test.startswith("test-top") else test
+        outcome, build_time, test_time = run_test(base, variant, first_limits,
+                                                  os.path.join(build, f"base-{name}.log"))
+        say(f"mutants: baseline {test}: {outcome}, build {build_time:.0f} s, "
+            f"test {test_time:.0f} s")
+        return test, name, outcome, test_time
+
+    # Build the top-level model once before the baselines that share it
+    if any(test.startswith("test-top") for test in tests):
+        say("mutants: building the unmutated top-level model")
+        log_path = os.path.join(build, "base-build-top.log")
+        status, build_time = run_step(base, [os.environ.get("MAKE", "make"), "--no-print-directory",
+                                             "-f", fragment_of("test-top"), "build-top",
+                                             "BUILD=build"], args.build_timeout, log_path, "w")
+        if status != 0:
+            say(f"mutants: FAILED, the unmutated top-level model does not build, log {log_path}")
+            return 1
+        say(f"mutants: built the unmutated top-level model in {build_time:.0f} s")
+    baseline = {}
+    failed_baselines = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, name, outcome, test_time in pool.map(run_baseline, tests):
+            if outcome != "survived":
+                say(f"mutants: FAILED, {test} does not pass unmutated, log {build}/base-{name}.log")
+                failed_baselines.append(test)
+            baseline[test] = test_time
+    if failed_baselines:
+        return 1
+
+    # Run the mutants in parallel, each in its own copy, the top-level rows first
     def run_row(row):
         tree = os.path.join(build, f"m{row['id']}")
         copy_tree(base, tree, ["build"])
         os.makedirs(os.path.join(tree, "build"), exist_ok=True)
-        if not apply(tree, row):
+        number, note = apply(tree, row)
+        if note:
+            say(f"mutants: {row['id']:>3} {row['file']}: {note}")
+        if number is None:
             shutil.rmtree(tree, ignore_errors=True)
-            return row, "line-gone", 0.0
-        limit = min(args.timeout, max(600.0, 4.0 * baseline[row["test"]]))
-        outcome, elapsed = run_test(tree, row["test"], limit, os.path.join(build, f"m{row['id']}.log"))
+            return row, "line-gone" if "gone" in note else "line-ambiguous", note, 0.0, 0.0
+        limits = {"build": args.build_timeout,
+                  "test": min(args.timeout, max(300.0, 4.0 * baseline[row["test"]]))}
+        outcome, build_time, test_time = run_test(tree, row["test"], limits,
+                                                  os.path.join(build, f"m{row['id']}.log"))
         if outcome in ("killed", "survived"):
             shutil.rmtree(tree, ignore_errors=True)
-        return row, outcome, elapsed
+        return row, outcome, note, build_time, test_time
 
+    order = sorted(rows, key=lambda row: not row["test"].startswith("test-top"))
     results = []
     start = time.monotonic()
     say(f"mutants: running {len(rows)} mutants, {args.jobs} at a time")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, elapsed in pool.map(run_row, rows):
-            results.append((row, outcome, elapsed))
+        for row, outcome, note, build_time, test_time in pool.map(run_row, order):
+            results.append((row, outcome, note, build_time + test_time))
             say(f"mutants: {row['id']:>3} {row['unit']:8} {row['file']}:{row['line']} "
-                f"{row['test']}: {outcome} ({elapsed:.0f} s)")
+                f"{row['test']}: {outcome} (build {build_time:.0f} s, test {test_time:.0f} s)")
+    results.sort(key=lambda result: int(result[0]["id"]))
 
     # Summarize
     passed = 0
     failed = 0
     known = 0
     with open(os.path.join(build, "results.tsv"), "w") as handle:
-        for row, outcome, elapsed in results:
+        for row, outcome, note, elapsed in results:
             handle.write(f"{row['id']}\t{row['unit']}\t{outcome}\t{elapsed:.0f}\n")
             if outcome == "killed":
                 passed += 1
@@ -227,9 +302,14 @@ def main():
                     "survived": "needs a new test, or a proof of equivalence and a waiver",
                     "timeout": "a time-out is not a kill",
                     "no-build": "does not build, so its row leaves the table",
-                    "line-gone": "its line is gone, so its row leaves the table",
+                    "line-gone": "its row leaves the table only by an edit of the table",
+                    "build time-out": "a build that runs out of time is not a kill",
                 }.get(outcome, "see its log")
-                log = "" if outcome == "line-gone" else f"; log {build}/m{row['id']}.log"
+                if outcome == "line-ambiguous":
+                    advice = f"{note}, so the row needs its line number corrected"
+                elif outcome == "line-gone":
+                    advice = f"{note}, {advice}"
+                log = "" if outcome.startswith("line-") else f"; log {build}/m{row['id']}.log"
                 say(f"mutants: {row['id']} {outcome}: {advice}{log}")
     say(f"mutants: {len(results)} run in {time.monotonic() - start:.0f} s")
     if known:

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Run top-level tests several at a time
 # Usage: run_top.sh BINARY LOG_DIR ONNX_FILE COVERAGE JOBS ENTRY... (entry is name:seed[:onnx])
+# With TOP_REUSE set to another log folder, a passed test found there is not run again
 set -uo pipefail
 
 bin=$1 logs=$2 onnx=$3 coverage=$4 jobs=$5
@@ -30,12 +31,29 @@ run_one() {
   fi
 }
 
+# Take a passed test's results from TOP_REUSE when they are newer than the model
+reuse_one() {
+  local name=$1 seed=$2 from=${TOP_REUSE:-}
+  [ -n "$from" ] && [ "$(realpath -m "$from")" != "$(realpath -m "$logs")" ] || return 1
+  [ "$(cat "$from/$name-$seed.log.verdict" 2>/dev/null)" = pass ] || return 1
+  for file in "$from/$name-$seed.log" "$from/$name-$seed.log.verdict"; do
+    [ "$file" -nt "$bin" ] || return 1
+  done
+  if [ "$coverage" = 1 ]; then
+    [ "$from/$name-$seed.dat" -nt "$bin" ] || return 1
+    cp "$from/$name-$seed.dat" "$logs/"
+  fi
+  cp "$from/$name-$seed.log" "$from/$name-$seed.log.verdict" "$logs/"
+  echo "  $name seed $seed passed, results reused from $from"
+}
+
 # Start the tests, at most JOBS at once
 for entry in "$@"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   name=${entry%%:*}
   rest=${entry#*:}
   rm -f "$logs/$name-${rest%%:*}.log.verdict"
+  case $entry in *:onnx) ;; *) reuse_one "$name" "${rest%%:*}" && continue ;; esac
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   echo "running $name seed ${rest%%:*}"
   run_one "$entry" &
 done

@@ -2,23 +2,28 @@
 
 BUILD ?= build
 VERILATOR ?= verilator
-TOP_JOBS ?= 8
+NPROC := $(shell nproc)
+TOP_JOBS ?= $(NPROC)
 # Top-level tests run at once
-TOP_PAR ?= 4
+TOP_PAR ?= $(NPROC)
 
-# With COVERAGE=1 the model is built with line and user coverage in its own folder, and every
-# test writes its coverage data next to its log
-COVERAGE ?= 0
+# The model carries line and user coverage, and every test writes its coverage data next to its
+# log, so that make coverage reads the data of make test instead of building and running again.
+# COVERAGE=0 builds a model without coverage in its own folder.
+COVERAGE ?= 1
 ifeq ($(COVERAGE),1)
-TOP_DIR := $(BUILD)/top-cov
-LOG_DIR := $(BUILD)/logs-cov
+TOP_DIR := $(BUILD)/top
 COV_FLAGS := --coverage-line --coverage-user
 else
-TOP_DIR := $(BUILD)/top
-LOG_DIR := $(BUILD)/logs
+TOP_DIR := $(BUILD)/top-plain
 COV_FLAGS :=
 endif
+LOG_DIR ?= $(BUILD)/logs
 TOP_BIN := $(TOP_DIR)/Vud_tb_top
+
+# Passed tests whose log, verdict and coverage data in this folder are newer than the model are
+# taken as they are instead of run again
+TOP_REUSE ?=
 
 TOP_SOURCES := $(shell find rtl dv/ref dv/tb -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
@@ -53,5 +58,5 @@ $(TOP_BIN): $(TOP_SOURCES)
 	@echo "built $@"
 
 test-top: build-top
-	@TOP_PLUSARGS="$(TOP_PLUSARGS)" bash dv/tb/run_top.sh $(TOP_BIN) $(LOG_DIR) $(BUILD)/onnx_check.txt \
-	  $(COVERAGE) $(TOP_PAR) $(TOP_TESTS)
+	@TOP_PLUSARGS="$(TOP_PLUSARGS)" TOP_REUSE="$(TOP_REUSE)" bash dv/tb/run_top.sh $(TOP_BIN) $(LOG_DIR) \
+	  $(BUILD)/onnx_check.txt $(COVERAGE) $(TOP_PAR) $(TOP_TESTS)
