@@ -260,8 +260,11 @@ def main():
         if number is None:
             shutil.rmtree(tree, ignore_errors=True)
             return row, "line-gone" if "gone" in note else "line-ambiguous", note, 0.0, 0.0
-        limits = {"build": args.build_timeout,
-                  "test": min(args.timeout, max(300.0, 4.0 * baseline[row["test"]]))}
+        # A unit fragment builds inside its test target, so its row gets the whole time-out
+        test_limit = args.timeout
+        if row["test"].startswith("test-top"):
+            test_limit = min(args.timeout, max(600.0, 4.0 * baseline[row["test"]]))
+        limits = {"build": args.build_timeout, "test": test_limit}
         outcome, build_time, test_time = run_test(tree, row["test"], limits,
                                                   os.path.join(build, f"m{row['id']}.log"))
         if outcome in ("killed", "survived"):

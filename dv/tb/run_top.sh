@@ -1,7 +1,6 @@
 #!/usr/bin/env bash
 # Run top-level tests several at a time
 # Usage: run_top.sh BINARY LOG_DIR ONNX_FILE COVERAGE JOBS ENTRY... (entry is name:seed[:onnx])
-# With TOP_REUSE set to another log folder, a passed test found there is not run again
 set -uo pipefail
 
 bin=$1 logs=$2 onnx=$3 coverage=$4 jobs=$5
@@ -31,7 +30,7 @@ run_one() {
   fi
 }
 
-# Take a passed test's results from TOP_REUSE when they are newer than the model
+# Take a passed test's results from the TOP_REUSE folder when they are newer than the model
 reuse_one() {
   local name=$1 seed=$2 from=${TOP_REUSE:-}
   [ -n "$from" ] && [ "$(realpath -m "$from")" != "$(realpath -m "$logs")" ] || return 1
@@ -47,8 +46,17 @@ reuse_one() {
   echo "  $name seed $seed passed, results reused from $from"
 }
 
-# Start the tests, at most JOBS at once
+# Put the tests named in TOP_FIRST ahead of the others
+order=()
 for entry in "$@"; do
+  case " ${TOP_FIRST:-} " in *" ${entry%%:*} "*) order+=("$entry") ;; esac
+done
+for entry in "$@"; do
+  case " ${TOP_FIRST:-} " in *" ${entry%%:*} "*) ;; *) order+=("$entry") ;; esac
+done
+
+# Start the tests, at most JOBS at once
+for entry in "${order[@]}"; do
   name=${entry%%:*}
   rest=${entry#*:}
   rm -f "$logs/$name-${rest%%:*}.log.verdict"

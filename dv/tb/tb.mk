@@ -21,6 +21,11 @@ endif
 LOG_DIR ?= $(BUILD)/logs
 TOP_BIN := $(TOP_DIR)/Vud_tb_top
 
+# Tests started ahead of the list because they run longest, so that none of them is left
+# running alone at the end
+TOP_FIRST ?= fairness_equal fairness_weighted random_line_rate isolation_burst overload_partial \
+  isolation_load bucket
+
 # Passed tests whose log, verdict and coverage data in this folder are newer than the model are
 # taken as they are instead of run again
 TOP_REUSE ?=
@@ -58,5 +63,5 @@ $(TOP_BIN): $(TOP_SOURCES)
 	@echo "built $@"
 
 test-top: build-top
-	@TOP_PLUSARGS="$(TOP_PLUSARGS)" TOP_REUSE="$(TOP_REUSE)" bash dv/tb/run_top.sh $(TOP_BIN) $(LOG_DIR) \
+	@TOP_PLUSARGS="$(TOP_PLUSARGS)" TOP_REUSE="$(TOP_REUSE)" TOP_FIRST="$(TOP_FIRST)" bash dv/tb/run_top.sh $(TOP_BIN) $(LOG_DIR) \
 	  $(BUILD)/onnx_check.txt $(COVERAGE) $(TOP_PAR) $(TOP_TESTS)
