@@ -30,12 +30,38 @@ run_one() {
   fi
 }
 
-# Start the tests, at most JOBS at once
+# Take a passed test's results from the TOP_REUSE folder when they are newer than the model
+reuse_one() {
+  local name=$1 seed=$2 from=${TOP_REUSE:-}
+  [ -n "$from" ] && [ "$(realpath -m "$from")" != "$(realpath -m "$logs")" ] || return 1
+  [ "$(cat "$from/$name-$seed.log.verdict" 2>/dev/null)" = pass ] || return 1
+  for file in "$from/$name-$seed.log" "$from/$name-$seed.log.verdict"; do
+    [ "$file" -nt "$bin" ] || return 1
+  done
+  if [ "$coverage" = 1 ]; then
+    [ "$from/$name-$seed.dat" -nt "$bin" ] || return 1
+    cp "$from/$name-$seed.dat" "$logs/"
+  fi
+  cp "$from/$name-$seed.log" "$from/$name-$seed.log.verdict" "$logs/"
+  echo "  $name seed $seed passed, results reused from $from"
+}
+
+# Put the tests named in TOP_FIRST ahead of the others
+order=()
 for entry in "$@"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  case " ${TOP_FIRST:-} " in *" ${entry%%:*} "*) order+=("$entry") ;; esac
+done
+for entry in "$@"; do
+  case " ${TOP_FIRST:-} " in *" ${entry%%:*} "*) ;; *) order+=("$entry") ;; esac
+done
+
+# Start the tests, at most JOBS at once
+for entry in "${order[@]}"; do
   name=${entry%%:*}
   rest=${entry#*:}
   rm -f "$logs/$name-${rest%%:*}.log.verdict"
+  case $entry in *:onnx) ;; *) reuse_one "$name" "${rest%%:*}" && continue ;; esac
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   echo "running $name seed ${rest%%:*}"
   run_one "$entry" &
 done
