@@ -30,7 +30,7 @@ TOP_FIRST ?= fairness_equal fairness_weighted random_line_rate isolation_burst o
 # taken as they are instead of run again
 TOP_REUSE ?=
 
-TOP_SOURCES := $(shell find rtl dv/ref dv/tb -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
+TOP_SOURCES := $(shell find rtl dv/ref dv/tb dv/cover dv/sva -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
 # Low C++ optimization, because the full-size design takes a quarter of an hour at the default
 TOP_FLAGS := --binary --timing --assert $(COV_FLAGS) -j $(TOP_JOBS) --output-groups 0 --output-split-cfuncs 1000 \
