@@ -497,6 +497,51 @@ message that finds every context busy, or older messages waiting, is
 queued. When the queue is full its oldest entry is dropped and counted in
 ``DROP_OVERFLOW``, so an overloaded tenant loses only its own work.
 
+Backlog timing
+~~~~~~~~~~~~~~
+
+Cycles here are counted from the first cycle after reset, which is cycle
+0. The arbiters of all banks decide in every cycle, and the decision of
+cycle *n* uses slot *n* mod 32 of each wheel. A row whose last field
+lands with a feed beat taken in cycle *X* can be granted in cycle *X*\ +2
+at the earliest.
+
+The decision of cycle *n* sees each tenant's backlog as it stood at the
+end of cycle *n*\ -1. The table gives the first decision that sees each
+event, where *X* is the cycle in which the feed beat is taken and *m* the
+cycle of a decision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - First decision that sees it
+   * - A message is queued with the beat that carries its type byte
+     - *X*\ +3
+   * - A message fully arrives with the beat that carries its last byte,
+       or the ``tlast`` beat that cuts it short
+     - *X*\ +3
+   * - A frame closes bad with its ``tlast`` beat, which voids its queued
+       messages and drops its contexts with rows left
+     - *X*\ +3
+   * - The last row of a context is granted
+     - *m*\ +2
+   * - A prefix pass settles the last row of a context
+     - *m*\ +4
+
+The decision of cycle *m*\ +1 therefore still counts a context whose last
+row was granted in cycle *m*. A message that is truncated or voided when
+it ends never counts as fully arrived.
+
+Neither the grants nor the backlog are visible at the ports, so you see
+this rule only through latency. For example, give a tenant one slot of an
+otherwise idle bank and a one-row model in that bank. Its first message
+waits for that slot while the tenant is not backlogged. When a second
+message ends in cycle *X* with rows left, the first is granted in cycle
+*X*\ +3 by deficit round robin instead of in its slot, which shortens its
+record's latency by the cycles it would have waited. A test that moves
+*X* by one cycle at a time pins the rule.
+
 Prefix passes
 ~~~~~~~~~~~~~
 
