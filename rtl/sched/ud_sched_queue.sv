@@ -52,8 +52,13 @@ module ud_sched_queue
   logic                                  skip;
   logic                                  first_pop;
   logic [           1:0]                 reserve_count;
-  logic [    QueueW+1:0]                 room;
+  logic                                  full;
+  logic                                  nearly_full;
   logic [           1:0]                 extra;
+  logic [           3:0][    QueueW-1:0] head_step;
+  logic [           3:0][    QueueW-1:0] tail_step;
+  logic [           3:0][QueueDepth-1:0] head_turn;
+  logic [           3:0][      QueueW:0] count_step;
   logic [           1:0]                 pop_count;
   logic [QueueDepth-1:0]                 popped;
   logic [QueueDepth-1:0]                 overflowed;
@@ -84,12 +89,31 @@ module ud_sched_queue
   assign skip = |(head_onehot_q & valid_q & dropped_q);
   assign first_pop = skip || pop_i;
   assign reserve_count = 2'(reserve_i[0]) + 2'(reserve_i[1]);
-  assign room = (QueueW + 2)'(count_q) - (QueueW + 2)'(first_pop) + (QueueW + 2)'(reserve_count);
-  assign extra = (room > (QueueW + 2)'(QueueDepth)) ? 2'(room - (QueueW + 2)'(QueueDepth)) : 2'd0;
+
+  // Decode the overflow from flags of the registered count, because the pop and the reservations
+  // arrive late and an adder behind them does not fit the cycle
+  assign full = count_q == (QueueW + 1)'(QueueDepth);
+  assign nearly_full = count_q == (QueueW + 1)'(QueueDepth - 1);
+  assign extra[1] = full && !first_pop && (reserve_i == 2'b11);
+  assign extra[0] = (full && !first_pop && (reserve_i != '0) && (reserve_i != 2'b11))
+      || (full && first_pop && (reserve_i == 2'b11))
+      || (nearly_full && !first_pop && (reserve_i == 2'b11));
   assign pop_count = 2'(first_pop) + extra;
 
   assign reserve_index[0] = tail_q;
-  assign reserve_index[1] = tail_q + QueueW'(reserve_i[0]);
+  assign reserve_index[1] = reserve_i[0] ? tail_step[1] : tail_q;
+
+  // Pointer and count steps of the registered state
+  for (genvar i = 0; i < 4; i++) begin : g_step
+    assign head_step[i] = head_q + QueueW'(i);
+    assign tail_step[i] = tail_q + QueueW'(i);
+    assign head_turn[i] = rotate(head_onehot_q, i);
+  end
+
+  for (genvar i = 0; i < 4; i++) begin : g_count_step
+    assign count_step[i] = (32'(count_q) + i > 32'(QueueDepth + 1)) ? (QueueW + 1)'(QueueDepth)
+                                                                    : (QueueW + 1)'(32'(count_q) + i - 1);
+  end
 
   always_comb begin
     reserved_new = '0;
@@ -106,9 +130,9 @@ module ud_sched_queue
     overflowed = '0;
     for (int i = 0; i < 3; i++) begin
       if (2'(i) < pop_count) begin
-        popped = popped | rotate(head_onehot_q, i);
+        popped = popped | head_turn[i];
         if (i >= int'(first_pop)) begin
-          overflowed = overflowed | rotate(head_onehot_q, i);
+          overflowed = overflowed | head_turn[i];
         end
       end
     end
@@ -205,10 +229,11 @@ module ud_sched_queue
   assign valid_d = reserved_valid;
   assign dropped_d = closed_dropped | voided | flushed;
   assign arrived_d = (arrived_q & ~reserved_new) | done_hit[0] | done_hit[1];
-  assign head_d = head_q + QueueW'(pop_count);
-  assign head_onehot_d = rotate(head_onehot_q, int'(pop_count));
-  assign tail_d = tail_q + QueueW'(reserve_count);
-  assign count_d = count_q - (QueueW + 1)'(pop_count) + (QueueW + 1)'(reserve_count);
+  assign head_d = head_step[pop_count];
+  assign head_onehot_d = head_turn[pop_count];
+  assign tail_d = tail_step[reserve_count];
+  // An overflow pops exactly the entries beyond the depth, so the count saturates
+  assign count_d = count_step[2'(reserve_count)+2'(!first_pop)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,8 +295,10 @@ module ud_sched_queue
     write_index_q[1] <= lane_index[1];
   end
 
+  // Read the head in every cycle that the RAM holds an arrived entry, so that the read enable of
+  // every column comes from registers and not from the pop. Only a popped head's word is used.
   for (genvar l = 0; l < 2; l++) begin : g_ram
-    assign ram_re[l] = pop_i && |(head_onehot_q & arrived_q & (l == 0 ? ~lane_q : lane_q));
+    assign ram_re[l] = |(valid_q & arrived_q & (l == 0 ? ~lane_q : lane_q));
 
     ud_ram_1r1w #(
         .Depth(QueueDepth),

@@ -203,11 +203,12 @@ module ud_sched_tenant
     end
   end
 
-  // Bind at most one message a cycle, the queue head first
+  // Bind at most one message a cycle, the queue head first. A live queue already keeps the lanes
+  // off the contexts, so the lane binds leave out the pop to keep it off the readiness outputs.
   assign refill = q_head_valid && any_free && !flush;
-  assign bind_lane[0] = subscribe[0] && !refill && any_free && !q_live;
+  assign bind_lane[0] = subscribe[0] && any_free && !q_live;
   assign reserve[0] = subscribe[0] && !bind_lane[0];
-  assign bind_lane[1] = subscribe[1] && !refill && !subscribe[0] && any_free && !q_live;
+  assign bind_lane[1] = subscribe[1] && !subscribe[0] && any_free && !q_live;
   assign reserve[1] = subscribe[1] && !bind_lane[1];
   assign bind_now = refill || (|bind_lane);
 
@@ -687,6 +688,10 @@ module ud_sched_tenant
       lane_hit, loading_q
   ))
   else $error("ud_sched_tenant %0d: two vectors written into one context", Tenant);
+
+  a_refill_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refill |-> q_live && !(|bind_lane))
+  else $error("ud_sched_tenant %0d: queue head bound beside a lane", Tenant);
 
   a_admit_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit_i |-> score_valid_o)
