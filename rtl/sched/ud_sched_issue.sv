@@ -85,6 +85,11 @@ module ud_sched_issue
   logic [1:0][NumBanks-1:0] port_bad;
   logic [1:0] rows_done;
   logic [1:0] rows_done_now;
+  logic [1:0][NumBanks-1:0] fetch_want;
+  logic [1:0][NumBanks-1:0][RowW-1:0] fetch_addr;
+  logic [1:0][NumBanks-1:0] fetch_take;
+  logic [NumBanks-1:0] fetch_port;
+  logic [NumBanks-1:0][NumFields-1:0] fetch_mask;
 
   // Banks
   logic [NumBanks-1:0] older_left;
@@ -229,7 +234,6 @@ module ud_sched_issue
     ud_sched_rows u_rows (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .table_i       (table_i),
         .load_i        (load[p]),
         .load_rows_i   (load_rows[p]),
         .features_i    (fetch_features[p]),
@@ -239,6 +243,10 @@ module ud_sched_issue
         .grant_i       (pop[p]),
         .prefix_grant_i(prefix_pop[p]),
         .resolved_i    (resolved_i),
+        .fetch_take_i  (fetch_take[p]),
+        .fetch_mask_i  (fetch_mask),
+        .fetch_want_o  (fetch_want[p]),
+        .fetch_addr_o  (fetch_addr[p]),
         .ready_o       (port_ready[p]),
         .prefix_ready_o(port_prefix_ready[p]),
         .head_row_o    (port_head_row[p]),
@@ -247,6 +255,24 @@ module ud_sched_issue
         .done_o        (rows_done[p]),
         .done_now_o    (rows_done_now[p])
     );
+  end
+
+  // Read each bank's row table once for both ports. A load goes first, then the port that the
+  // bank serves, so that a port waits for a row mask only while the bank grants the other one.
+  for (genvar b = 0; b < NumBanks; b++) begin : g_fetch
+    always_comb begin
+      if (load[0] || load[1]) begin
+        fetch_port[b] = load[1];
+      end else if (fetch_want[serve[b]][b]) begin
+        fetch_port[b] = serve[b];
+      end else begin
+        fetch_port[b] = !serve[b];
+      end
+    end
+
+    assign fetch_take[0][b] = !fetch_port[b];
+    assign fetch_take[1][b] = fetch_port[b];
+    assign fetch_mask[b] = table_i[b][fetch_addr[fetch_port[b]][b]];
   end
 
   // Serve the older port in each bank until its context has no rows left there
@@ -306,6 +332,10 @@ module ud_sched_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (|(granted_i | granted_prefix_i)) |-> (|live) || fresh)
   else $error("ud_sched_issue %0d: grant without an issuing context", Tenant);
+
+  a_one_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load[0] && load[1]))
+  else $error("ud_sched_issue %0d: both ports load in one cycle", Tenant);
 
   a_fresh_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fresh |-> !do_load && (held == '0))

@@ -3,25 +3,28 @@
 module ud_sched_rows
   import ud_pkg::*;
 (
-    input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
-    input  logic     [ NumBanks-1:0][NumRows-1:0][NumFields-1:0] table_i,
-    input  logic                                                 load_i,
-    input  ud_rows_t [ NumBanks-1:0]                             load_rows_i,
-    input  logic     [NumFields-1:0]                             features_i,
-    input  logic                                                 active_i,
-    input  logic     [NumFields-1:0]                             landed_i,
-    input  logic     [NumFields-1:0]                             partial_i,
-    input  logic     [ NumBanks-1:0]                             grant_i,
-    input  logic     [ NumBanks-1:0]                             prefix_grant_i,
-    input  logic     [ NumBanks-1:0]                             resolved_i,
-    output logic     [ NumBanks-1:0]                             ready_o,
-    output logic     [ NumBanks-1:0]                             prefix_ready_o,
-    output logic     [ NumBanks-1:0][   RowW-1:0]                head_row_o,
-    output logic     [ NumBanks-1:0]                             left_o,
-    output logic     [ NumBanks-1:0]                             bad_o,
-    output logic                                                 done_o,
-    output logic                                                 done_now_o
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    load_i,
+    input  ud_rows_t [ NumBanks-1:0]                load_rows_i,
+    input  logic     [NumFields-1:0]                features_i,
+    input  logic                                    active_i,
+    input  logic     [NumFields-1:0]                landed_i,
+    input  logic     [NumFields-1:0]                partial_i,
+    input  logic     [ NumBanks-1:0]                grant_i,
+    input  logic     [ NumBanks-1:0]                prefix_grant_i,
+    input  logic     [ NumBanks-1:0]                resolved_i,
+    input  logic     [ NumBanks-1:0]                fetch_take_i,
+    input  logic     [ NumBanks-1:0][NumFields-1:0] fetch_mask_i,
+    output logic     [ NumBanks-1:0]                fetch_want_o,
+    output logic     [ NumBanks-1:0][     RowW-1:0] fetch_addr_o,
+    output logic     [ NumBanks-1:0]                ready_o,
+    output logic     [ NumBanks-1:0]                prefix_ready_o,
+    output logic     [ NumBanks-1:0][     RowW-1:0] head_row_o,
+    output logic     [ NumBanks-1:0]                left_o,
+    output logic     [ NumBanks-1:0]                bad_o,
+    output logic                                    done_o,
+    output logic                                    done_now_o
 );
 
   // A prefix grant made in cycle x merges in cycle x+3
@@ -43,22 +46,23 @@ module ud_sched_rows
     logic [NumFields-1:0] next_mask_q, next_mask_d;
     logic tried_q, tried_d;
     logic [PrefixDelay-1:0] flight_q, flight_d;
-    logic [RowW-1:0] fetch_addr;
     logic [NumFields-1:0] fetch_mask;
     logic fetch_bad;
     logic resolve;
     logic push;
     logic pop;
 
-    // Read one row mask a cycle
-    assign fetch_addr = load_i ? load_rows_i[b].first : fetch_row_q;
-    assign fetch_mask = table_i[b][fetch_addr];
+    // Ask for one row mask a cycle. The table read is shared with the other port, and a load
+    // always gets it.
+    assign fetch_addr_o[b] = load_i ? load_rows_i[b].first : fetch_row_q;
+    assign fetch_want_o[b] = load_i || (fetch_left_q != '0);
+    assign fetch_mask = fetch_mask_i[b];
     assign fetch_bad = |(fetch_mask & ~features_i);
 
     // Retire the head on its full grant or when its prefix pass merges resolved
     assign resolve = flight_q[PrefixDelay-1] && resolved_i[b];
     assign pop = grant_i[b] || resolve;
-    assign push = (fetch_left_q != '0) && !(next_valid_q && !pop);
+    assign push = fetch_take_i[b] && (fetch_left_q != '0) && !(next_valid_q && !pop);
 
     // Shift the two-row window and refill it
     always_comb begin
@@ -167,6 +171,10 @@ module ud_sched_rows
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         prefix_grant_i[b] |-> prefix_ready_o[b] && !ready_o[b] && !grant_i[b] && !load_i)
     else $error("ud_sched_rows: prefix grant on bank %0d without a prefix-ready head row", b);
+
+    a_load_fetch :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> fetch_take_i[b])
+    else $error("ud_sched_rows: load on bank %0d without the table read", b);
 
     a_resolve_head :
     assert property (@(posedge clk_i) disable iff (!rst_ni) resolve |-> head_valid_q && tried_q)
