@@ -12,10 +12,10 @@ module ud_sched_issue
     input  logic     [NumContexts-1:0]                                 slot_i,
     input  logic     [NumContexts-1:0][  NumFields-1:0]                landed_i,
     input  logic     [NumContexts-1:0][  NumFields-1:0]                partial_i,
-    input  logic                                                       fresh_bind_i,
+    input  logic     [            1:0]                                 fresh_lane_i,
     input  logic     [       CtxW-1:0]                                 fresh_ctx_i,
-    input  logic     [  NumFields-1:0]                                 fresh_landed_i,
-    input  logic     [  NumFields-1:0]                                 fresh_partial_i,
+    input  logic     [            1:0][  NumFields-1:0]                fresh_landed_i,
+    input  logic     [            1:0][  NumFields-1:0]                fresh_partial_i,
     input  logic                                                       enable_i,
     input  logic                                                       model_valid_i,
     input  logic                                                       model_slot_i,
@@ -66,6 +66,7 @@ module ud_sched_issue
   logic idle;
   logic prefetched;
   logic fresh;
+  logic [1:0] fresh_lane;
   logic older_next;
   logic target;
   logic do_load;
@@ -130,7 +131,8 @@ module ud_sched_issue
   // message bound at its start can issue in the same cycle instead of waiting for a row read.
   assign idle = (port_valid_q == '0) && !next_valid;
   assign prefetched = prefetch_valid_q && (prefetch_slot_q == model_slot_i);
-  assign fresh = idle && fresh_bind_i && prefetched && !port_busy[young];
+  assign fresh_lane = (idle && prefetched && !port_busy[young]) ? fresh_lane_i : '0;
+  assign fresh = |fresh_lane;
   assign prefetch_load = idle && !prefetched;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -152,10 +154,7 @@ module ud_sched_issue
       port_partial[p] = partial_i[port_ctx_q[p]];
     end
     if (fresh) begin
-      active[young]       = 1'b1;
       port_ctx_now[young] = fresh_ctx_i;
-      port_landed[young]  = fresh_landed_i;
-      port_partial[young] = fresh_partial_i;
     end
   end
 
@@ -232,28 +231,31 @@ module ud_sched_issue
     end
 
     ud_sched_rows u_rows (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .load_i        (load[p]),
-        .load_rows_i   (load_rows[p]),
-        .features_i    (fetch_features[p]),
-        .active_i      (active[p]),
-        .landed_i      (port_landed[p]),
-        .partial_i     (port_partial[p]),
-        .grant_i       (pop[p]),
-        .prefix_grant_i(prefix_pop[p]),
-        .resolved_i    (resolved_i),
-        .fetch_take_i  (fetch_take[p]),
-        .fetch_mask_i  (fetch_mask),
-        .fetch_want_o  (fetch_want[p]),
-        .fetch_addr_o  (fetch_addr[p]),
-        .ready_o       (port_ready[p]),
-        .prefix_ready_o(port_prefix_ready[p]),
-        .head_row_o    (port_head_row[p]),
-        .left_o        (port_left[p]),
-        .bad_o         (port_bad[p]),
-        .done_o        (rows_done[p]),
-        .done_now_o    (rows_done_now[p])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .load_i         (load[p]),
+        .load_rows_i    (load_rows[p]),
+        .features_i     (fetch_features[p]),
+        .active_i       (active[p]),
+        .fresh_i        ((young == 1'(p)) ? fresh_lane : 2'b00),
+        .fresh_landed_i (fresh_landed_i),
+        .fresh_partial_i(fresh_partial_i),
+        .landed_i       (port_landed[p]),
+        .partial_i      (port_partial[p]),
+        .grant_i        (pop[p]),
+        .prefix_grant_i (prefix_pop[p]),
+        .resolved_i     (resolved_i),
+        .fetch_take_i   (fetch_take[p]),
+        .fetch_mask_i   (fetch_mask),
+        .fetch_want_o   (fetch_want[p]),
+        .fetch_addr_o   (fetch_addr[p]),
+        .ready_o        (port_ready[p]),
+        .prefix_ready_o (port_prefix_ready[p]),
+        .head_row_o     (port_head_row[p]),
+        .left_o         (port_left[p]),
+        .bad_o          (port_bad[p]),
+        .done_o         (rows_done[p]),
+        .done_now_o     (rows_done_now[p])
     );
   end
 

@@ -74,6 +74,10 @@ module ud_sched_queue
   logic [QueueDepth-1:0]                 closed_dropped;
   logic [QueueDepth-1:0]                 voided;
   logic [QueueDepth-1:0]                 flushed;
+  logic [QueueDepth-1:0]                 overflow_drops_q;
+  logic [           1:0]                 truncated_drops_q;
+  logic [QueueDepth-1:0]                 void_drops_q;
+  logic [QueueDepth-1:0]                 fault_drops_q;
 
   // RAM ports
   logic [           1:0]                 write_q;
@@ -210,20 +214,26 @@ module ud_sched_queue
 
   assign flushed = flush_i ? reserved_valid & ~closed_dropped & ~voided : '0;
 
-  // Count the drops of this cycle, a cycle late to keep the counts off the entry logic
+  // Register the drops of this cycle and count them in the next, to keep the counts off the entry
+  // logic
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drop_overflow_o  <= '0;
-      drop_truncated_o <= '0;
-      drop_void_o      <= '0;
-      drop_fault_o     <= '0;
+      overflow_drops_q  <= '0;
+      truncated_drops_q <= '0;
+      void_drops_q      <= '0;
+      fault_drops_q     <= '0;
     end else begin
-      drop_overflow_o  <= DropW'($countones(overflowed & ~dropped_q));
-      drop_truncated_o <= DropW'(lane_truncated[0]) + DropW'(lane_truncated[1]);
-      drop_void_o      <= DropW'($countones(voided));
-      drop_fault_o     <= DropW'($countones(flushed));
+      overflow_drops_q  <= overflowed & ~dropped_q;
+      truncated_drops_q <= lane_truncated;
+      void_drops_q      <= voided;
+      fault_drops_q     <= flushed;
     end
   end
+
+  assign drop_overflow_o = DropW'($countones(overflow_drops_q));
+  assign drop_truncated_o = DropW'(truncated_drops_q[0]) + DropW'(truncated_drops_q[1]);
+  assign drop_void_o = DropW'($countones(void_drops_q));
+  assign drop_fault_o = DropW'($countones(fault_drops_q));
 
   // Update the entry state and pointers
   assign valid_d = reserved_valid;

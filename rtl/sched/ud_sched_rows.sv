@@ -9,6 +9,9 @@ module ud_sched_rows
     input  ud_rows_t [ NumBanks-1:0]                load_rows_i,
     input  logic     [NumFields-1:0]                features_i,
     input  logic                                    active_i,
+    input  logic     [          1:0]                fresh_i,
+    input  logic     [          1:0][NumFields-1:0] fresh_landed_i,
+    input  logic     [          1:0][NumFields-1:0] fresh_partial_i,
     input  logic     [NumFields-1:0]                landed_i,
     input  logic     [NumFields-1:0]                partial_i,
     input  logic     [ NumBanks-1:0]                grant_i,
@@ -47,6 +50,10 @@ module ud_sched_rows
     logic tried_q, tried_d;
     logic [PrefixDelay-1:0] flight_q, flight_d;
     logic [NumFields-1:0] fetch_mask;
+    logic own_ready;
+    logic own_prefix;
+    logic [1:0] fresh_ready;
+    logic [1:0] fresh_prefix;
     logic fetch_bad;
     logic resolve;
     logic push;
@@ -148,14 +155,24 @@ module ud_sched_rows
       next_bad_q  <= next_bad_d;
     end
 
-    // Test the head row against the landed fields
-    assign ready_o[b] = active_i && head_valid_q && !head_bad_q
-        && ((head_mask_q & ~landed_i) == '0);
+    // Test the head row against the landed fields of its context and of both lanes. A message
+    // bound this cycle takes its lane's result last, to keep the bind decode off the field tests.
+    assign own_ready = active_i && head_valid_q && !head_bad_q && ((head_mask_q & ~landed_i) == '0);
+    for (genvar l = 0; l < 2; l++) begin : g_fresh
+      assign fresh_ready[l]  = (head_mask_q & ~fresh_landed_i[l]) == '0;
+      assign fresh_prefix[l] = (head_mask_q & ~(fresh_landed_i[l] | fresh_partial_i[l])) == '0;
+    end
+
+    assign ready_o[b] = fresh_i[0] ? head_valid_q && !head_bad_q && fresh_ready[0]
+                      : fresh_i[1] ? head_valid_q && !head_bad_q && fresh_ready[1] : own_ready;
 
     // Offer one prefix pass per head row once every field it reads has at least its leading bytes.
     // The arbiter masks it with the ready bit, which keeps a second field reduction off this path.
-    assign prefix_ready_o[b] = active_i && head_valid_q && !head_bad_q && !tried_q
+    assign own_prefix = active_i && head_valid_q && !head_bad_q && !tried_q
         && ((head_mask_q & ~(landed_i | partial_i)) == '0);
+    assign prefix_ready_o[b] = fresh_i[0] ? head_valid_q && !head_bad_q && !tried_q && fresh_prefix[0]
+                             : fresh_i[1] ? head_valid_q && !head_bad_q && !tried_q && fresh_prefix[1]
+                                          : own_prefix;
 
     assign head_row_o[b] = head_row_q;
     assign left_o[b] = rows_left_q[b] != '0;
