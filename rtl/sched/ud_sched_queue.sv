@@ -115,7 +115,7 @@ module ud_sched_queue
   end
 
   for (genvar i = 0; i < 4; i++) begin : g_count_step
-    assign count_step[i] = (32'(count_q) + i > 32'(QueueDepth + 1)) ? (QueueW + 1)'(QueueDepth)
+    assign count_step[i] = (32'(count_q) + i > QueueDepth + 1) ? (QueueW + 1)'(QueueDepth)
                                                                     : (QueueW + 1)'(32'(count_q) + i - 1);
   end
 
@@ -243,7 +243,7 @@ module ud_sched_queue
   assign head_onehot_d = head_turn[pop_count];
   assign tail_d = tail_step[reserve_count];
   // An overflow pops exactly the entries beyond the depth, so the count saturates
-  assign count_d = count_step[2'(reserve_count)+2'(!first_pop)];
+  assign count_d = count_step[reserve_count+2'(!first_pop)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
