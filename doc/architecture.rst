@@ -118,6 +118,15 @@ takes its place, and the freed port loads the following context once its
 last grant is two cycles old, so a row always reads the vector of its
 own context.
 
+A row window holds the head row and the row after it, with their feature
+masks. The two windows of a tenant share one read of each bank's row
+table per cycle. A load takes the read first, then the port that the bank
+serves, then the other port. A load always reads the head row at once,
+and a window refills in the cycle of its grant, so the served port can
+take a grant every cycle. Only when a load takes the read in the cycle
+that empties the served port's window is that port's next row ready a
+cycle later.
+
 A context that ends without finishing (dropped as truncated, void or
 faulted) stays allocated until its last granted row has merged, so a
 later message can never receive a stale merge.
@@ -235,8 +244,15 @@ on the last referenced beat, with four trees per bank.
      - 23
 
 The record is presented in cycle 23, one cycle inside the 24-cycle target,
-as the ``latency`` test measures. The registers added for timing in this
-build (the operand vector beside the node read, and the queue write a
-cycle after the message end) are off this path or share a cycle with
-existing work, so the total is unchanged. A row settled by its prefix
-pass finishes one cycle earlier than its full pass would.
+as the ``latency`` test measures. A row settled by its prefix pass
+finishes one cycle earlier than its full pass would.
+
+The registers added for timing add no cycle to this path. The operand
+vector is registered in the cycle of the node read, and the queue writes
+a vector a cycle after its message ends, off this path. The queue decodes its overflow and
+next pointers from its registered count, and its drop counts are taken
+from registered drop masks, so neither the readiness outputs nor the queue
+RAM enables depend on the queue's arithmetic in the same cycle. A message
+bound in the cycle its row becomes ready tests that row against its
+lane's landed fields beside the context's test, and the bind picks the
+result last.
