@@ -50,8 +50,8 @@ module ud_sched_rows
     logic tried_q, tried_d;
     logic [PrefixDelay-1:0] flight_q, flight_d;
     logic [NumFields-1:0] fetch_mask;
-    logic own_ready;
-    logic own_prefix;
+    logic context_ready;
+    logic context_prefix;
     logic [1:0] fresh_ready;
     logic [1:0] fresh_prefix;
     logic fetch_bad;
@@ -157,22 +157,23 @@ module ud_sched_rows
 
     // Test the head row against the landed fields of its context and of both lanes. A message
     // bound this cycle takes its lane's result last, to keep the bind decode off the field tests.
-    assign own_ready = active_i && head_valid_q && !head_bad_q && ((head_mask_q & ~landed_i) == '0);
+    assign context_ready = active_i && head_valid_q && !head_bad_q
+        && ((head_mask_q & ~landed_i) == '0);
     for (genvar l = 0; l < 2; l++) begin : g_fresh
       assign fresh_ready[l]  = (head_mask_q & ~fresh_landed_i[l]) == '0;
       assign fresh_prefix[l] = (head_mask_q & ~(fresh_landed_i[l] | fresh_partial_i[l])) == '0;
     end
 
     assign ready_o[b] = fresh_i[0] ? head_valid_q && !head_bad_q && fresh_ready[0]
-                      : fresh_i[1] ? head_valid_q && !head_bad_q && fresh_ready[1] : own_ready;
+                      : fresh_i[1] ? head_valid_q && !head_bad_q && fresh_ready[1] : context_ready;
 
     // Offer one prefix pass per head row once every field it reads has at least its leading bytes.
     // The arbiter masks it with the ready bit, which keeps a second field reduction off this path.
-    assign own_prefix = active_i && head_valid_q && !head_bad_q && !tried_q
+    assign context_prefix = active_i && head_valid_q && !head_bad_q && !tried_q
         && ((head_mask_q & ~(landed_i | partial_i)) == '0);
     assign prefix_ready_o[b] = fresh_i[0] ? head_valid_q && !head_bad_q && !tried_q && fresh_prefix[0]
                              : fresh_i[1] ? head_valid_q && !head_bad_q && !tried_q && fresh_prefix[1]
-                                          : own_prefix;
+                                          : context_prefix;
 
     assign head_row_o[b] = head_row_q;
     assign left_o[b] = rows_left_q[b] != '0;
