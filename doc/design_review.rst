@@ -37,7 +37,7 @@ First review
      - Per-tenant order broken
      - The queue tail is reserved at the message start and counts as
        queued.
-     - ``test-sched``. Top-level test not written yet.
+     - ``dr2_queue_race`` (top level), ``test-sched``
    * - DR-3
      - The host rewrites the old descriptor after a commit while queued
        messages still run on it.
@@ -216,9 +216,8 @@ specification only.
      - Isolation breach
      - Fixed. A claimed cycle holds only grants to backlogged tenants, and the
        claim stays up until the write.
-     - ``isolation_load`` and ``host_load`` (table loads under traffic). No
-       test makes a write wait 256 cycles, so the claim itself is checked only
-       by assertions.
+     - ``host_claim_forced`` (row commits that wait 256 cycles),
+       ``isolation_load`` and ``host_load`` (table loads under traffic)
    * - R3-4
      - With a commit between them, two messages use disjoint banks, the younger
        finishes first, and a scorer that admits the oldest finished context
@@ -264,7 +263,8 @@ specification only.
      - Specification gap
      - The specification defines alone, saturating tenants and wrapping
        windows. The cycle in which backlog is sampled is not written down.
-     - ``isolation_load``, ``isolation_seven``
+     - ``isolation_load``, ``isolation_seven``, ``backlog_timing`` (the
+       sampling cycle)
    * - R3-10
      - Four trees of one bank in slots of one parity share a leaf sub-bank, and
        the leaf reads alone take the decision to 25 cycles.
@@ -287,9 +287,9 @@ specification only.
      - Fixed. A leaf write takes any cycle its RAM reads no leaf, and after
        waiting holds back only a tree that backlogged tenants alone need, at
        most once in 64 cycles.
-     - Assertions in ``ud_score``, and a probe of 200,000 cycles with up to
-       eight saturating tenants that is not in the suite. No top-level test
-       loads leaves under saturation.
+     - ``host_claim_forced`` (leaf writes to a saturated sub-bank), assertions
+       in ``ud_score``, and a probe of 200,000 cycles with up to eight
+       saturating tenants that is not in the suite
    * - R3-13
      - A field of the feature mask that no node tests is cut off, yet the
        context finishes and its record goes out, or not, depending on other

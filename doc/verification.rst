@@ -210,6 +210,27 @@ final line with its pass and fail counts.
      - Top
      - Frames of 270 to 300 messages, the hold from message 256 on, good and
        bad closes
+   * - ``host_claim_forced``
+     - Top
+     - Row commits and leaf writes whose memory is kept busy by backlogged
+       tenants, answered within 256 + 16 cycles of their W beat, and a tenant
+       inside its share with the same records and at most two cycles more
+       worst latency than alone
+   * - ``dr2_queue_race``
+     - Top
+     - A message queued behind four busy contexts while one frees, and the
+       next message starting in its last beat, swept over the gap, the start
+       byte and the length (DR-2)
+   * - ``backlog_timing``
+     - Top
+     - The cycle in which backlog is sampled, through the records of two
+       one-row messages in one wheel slot as the second message's end moves
+       one cycle at a time
+   * - ``reset_ports``
+     - Top
+     - Reset during a frame, a staging burst, an APB access phase and a
+       stalled gateway, then a feed beat, AW and W, an APB setup and
+       ``dec_tready`` in the first cycle after it
    * - ``onnx-check``
      - Model
      - The reference model's class sums against onnxruntime

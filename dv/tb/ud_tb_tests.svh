@@ -59,6 +59,10 @@ class ud_tb_tests;
       "cancels_tenants": test_cancels_tenants();
       "dr7_isolation_bad_frame": test_dr7_isolation_bad_frame();
       "jumbo_bad_close": test_jumbo_bad_close();
+      "host_claim_forced": test_host_claim_forced();
+      "dr2_queue_race": test_dr2_queue_race();
+      "backlog_timing": test_backlog_timing();
+      "reset_ports": test_reset_ports();
       default: env.log.error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1177,4 +1181,5 @@ class ud_tb_tests;
   `include "ud_tb_tests_fairness.svh"
   `include "ud_tb_tests_control.svh"
   `include "ud_tb_tests_errors.svh"
+  `include "ud_tb_tests_closure.svh"
 endclass
