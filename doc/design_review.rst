@@ -216,7 +216,7 @@ specification only.
      - Isolation breach
      - Fixed. A claimed cycle holds only grants to backlogged tenants, and the
        claim stays up until the write.
-     - ``host_claim_forced`` (row commits that wait 256 cycles),
+     - ``host_claim_rows`` (row commits that wait 256 cycles),
        ``isolation_load`` and ``host_load`` (table loads under traffic)
    * - R3-4
      - With a commit between them, two messages use disjoint banks, the younger
@@ -287,9 +287,10 @@ specification only.
      - Fixed. A leaf write takes any cycle its RAM reads no leaf, and after
        waiting holds back only a tree that backlogged tenants alone need, at
        most once in 64 cycles.
-     - ``host_claim_forced`` (leaf writes to a saturated sub-bank), assertions
-       in ``ud_score``, and a probe of 200,000 cycles with up to eight
-       saturating tenants that is not in the suite
+     - Assertions in ``ud_score``, and a probe of 200,000 cycles with up to
+       eight saturating tenants that is not in the suite.
+       ``host_claim_leaves`` loads leaves under load but does not yet reach
+       the forced claim (a known issue).
    * - R3-13
      - A field of the feature mask that no node tests is cut off, yet the
        context finishes and its record goes out, or not, depending on other

@@ -210,12 +210,16 @@ final line with its pass and fail counts.
      - Top
      - Frames of 270 to 300 messages, the hold from message 256 on, good and
        bad closes
-   * - ``host_claim_forced``
+   * - ``host_claim_rows``
      - Top
-     - Row commits and leaf writes whose memory is kept busy by backlogged
-       tenants, answered within 256 + 16 cycles of their W beat, and a tenant
-       inside its share with the same records and at most two cycles more
-       worst latency than alone
+     - Row commits to banks kept busy by seven backlogged tenants, answered
+       256 to 256 + 16 cycles after their W beat, beside a tenant inside its
+       share with the same records and at most two cycles more worst latency
+       than alone
+   * - ``host_claim_leaves``
+     - Top
+     - The same for leaf writes to a leaf sub-bank read by two backlogged
+       tenants
    * - ``dr2_queue_race``
      - Top
      - A message queued behind four busy contexts while one frees, and the
@@ -350,7 +354,6 @@ Still to be written
 -------------------
 
 The cover points above are not yet instrumented as cover properties.
-DR-2 (a later message overtaking one that waits to be queued) is covered
-by ``test-sched`` only, with no top-level test of its own. No test makes
-a host write wait 256 cycles, so the forced write claims are checked by
-assertions only.
+No stimulus found so far keeps a leaf sub-bank busy for 256 cycles, so
+``host_claim_leaves`` does not reach the forced leaf claim and is listed
+as a known issue. That claim is checked by assertions only.

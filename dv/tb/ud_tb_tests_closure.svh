@@ -197,8 +197,9 @@
     end
   endfunction
 
-  // Row and leaf writes that wait 256 cycles under saturation, beside a tenant inside its share
-  task test_host_claim_forced();
+  // Row commits, or leaf writes, that wait 256 cycles under saturation, beside a tenant inside
+  // its share
+  task test_host_claim_forced(bit leaves);
     ud_field_table table_ = new();
     ud_model latency_model;
     ud_model row_models[NumTenants];
@@ -210,14 +211,15 @@
     int early[$];
     int wide[$];
     bytes_t frames[$];
-    int phase_seen[3];
-    ud_tb_rec records[3][$];
-    longint latency_max[3];
+    int phase_seen[2];
+    ud_tb_rec records[2][$];
+    longint latency_max[2];
     longint worst_step;
     longint unsigned traffic_end;
     int a = 5;
     int row_tenants[$] = '{0, 1, 2, 3, 4, 6, 7};
     int leaf_tenants[$] = '{0, 1};
+    int leaf_words[$] = '{100, 170, 230};
     int msg_type = 9;
     int filler_type = 3;
     int late = 8;
@@ -294,21 +296,19 @@
       row_models[t] = model;
     end
 
-    // Leaf tenants: depth-1 trees in the even slots 2 to 6 and 8 to 14 of bank 0 on the fillers,
-    // so every filler reads leaf sub-bank 0 of bank 0 seven times and needs two rows
+    // Leaf tenants: depth-3 trees in the even slots 2 to 6 and 8 to 14 of bank 0 on the fillers,
+    // so every filler reads leaf sub-bank 0 of bank 0 seven times, each tree in its own eight
+    // words, and needs two rows
     foreach (leaf_tenants[k]) begin
       int t = leaf_tenants[k];
       int slot_lo = (k == 0) ? 1 : 8;
       int slot_hi = (k == 0) ? 7 : 15;
       ud_model model = blank_model(t, filler_type, 2);
       for (int s = slot_lo + slot_lo % 2; s <= slot_hi; s += 2) begin
-        ud_tree tree = model.add_tree(8 * s, 1, (s / 2) % 2);
-        int feature = int'(rng.range(0, 3));
-        tree.set_node(1, feature, model.random_threshold(rng, table_, feature, 1'b0));
-        tree.set_leaf(2, shortint'(rng.irange(-2000, 2000)));
-        tree.set_leaf(3, shortint'(rng.irange(-2000, 2000)));
+        ud_tree tree = model.add_tree(8 * s, 3, (s / 2) % 2);
+        full_tree(model, table_, tree, '{0, 1, 2, 3});
       end
-      part_leaves[t] = '{1 + k, 1 + k, slot_lo, slot_hi, 64 + 32 * k, 95 + 32 * k};
+      part_leaves[t] = '{1 + k, 1 + k, slot_lo, slot_hi, 64 + 64 * k, 127 + 64 * k};
       void'(model.layout(table_, 1 + k, 1 + k, part_leaves[t][4], part_leaves[t][5], rng));
       env.log.check(model.row_count[0] == 1, "testbench: a leaf tenant needs more than one row");
       leaf_models[t] = model;
@@ -351,41 +351,41 @@
       latency_max[0] = env.board.latency_max[a];
     end
 
-    // Run 2: seven row tenants keep every bank busy; row commits to free rows must be forced,
-    // and a leaf write finds idle cycles
-    for (int bank = 1; bank <= 3; bank++) begin
-      claim_addr.push_back(64'h08000 + 64'(8 * (32 * bank + 31)));
-      claim_forced.push_back(1'b1);
-      claim_name.push_back($sformatf("row commit, bank %0d row 31", bank));
+    // Run 2 with rows: seven row tenants keep every bank busy. Row commits to free rows must be
+    // forced, and a leaf write finds idle cycles.
+    if (!leaves) begin
+      for (int bank = 1; bank <= 3; bank++) begin
+        claim_addr.push_back(64'h08000 + 64'(8 * (32 * bank + 31)));
+        claim_forced.push_back(1'b1);
+        claim_name.push_back($sformatf("row commit, bank %0d row 31", bank));
+      end
+      claim_addr.push_back(LoadLeaf + 64'(8 * (512 * 2 + 500)));
+      claim_forced.push_back(1'b0);
+      claim_name.push_back("leaf write, bank 1 sub-bank 0 word 500");
+      claim_run(2, table_, row_models, a, part_rows, wheel_slots, frames, 3, phase_seen[1],
+                records[1], traffic_end);
     end
-    claim_addr.push_back(LoadLeaf + 64'(8 * (512 * 2 + 500)));
-    claim_forced.push_back(1'b0);
-    claim_name.push_back("leaf write, bank 1 sub-bank 0 word 500");
-    claim_run(2, table_, row_models, a, part_rows, wheel_slots, frames, 3, phase_seen[1], records[1],
-              traffic_end);
+
+    // Run 2 with leaves: two leaf tenants keep leaf sub-bank 0 of bank 0 busy. Leaf writes there
+    // must be forced, and a row commit to bank 0 finds idle cycles. The words written lie beside
+    // the words read but belong to no tree.
+    if (leaves) begin
+      foreach (leaf_words[i]) begin
+        claim_addr.push_back(LoadLeaf + 64'(8 * leaf_words[i]));
+        claim_forced.push_back(1'b1);
+        claim_name.push_back($sformatf("leaf write, bank 0 sub-bank 0 word %0d", leaf_words[i]));
+      end
+      claim_addr.push_back(64'h08000 + 64'(8 * 31));
+      claim_forced.push_back(1'b0);
+      claim_name.push_back("row commit, bank 0 row 31");
+      claim_run(2, table_, leaf_models, a, part_leaves, wheel_slots, frames, 3, phase_seen[1],
+                records[1], traffic_end);
+    end
     latency_max[1] = env.board.latency_max[a];
     claim_check(2, traffic_end);
 
-    // Run 3: two leaf tenants keep leaf sub-bank 0 of bank 0 busy; leaf writes there must be
-    // forced, and a row commit to bank 0 finds idle cycles
-    claim_addr.delete();
-    claim_forced.delete();
-    claim_name.delete();
-    for (int word = 500; word < 503; word++) begin
-      claim_addr.push_back(LoadLeaf + 64'(8 * word));
-      claim_forced.push_back(1'b1);
-      claim_name.push_back($sformatf("leaf write, bank 0 sub-bank 0 word %0d", word));
-    end
-    claim_addr.push_back(64'h08000 + 64'(8 * 31));
-    claim_forced.push_back(1'b0);
-    claim_name.push_back("row commit, bank 0 row 31");
-    claim_run(3, table_, leaf_models, a, part_leaves, wheel_slots, frames, 3, phase_seen[2],
-              records[2], traffic_end);
-    latency_max[2] = env.board.latency_max[a];
-    claim_check(3, traffic_end);
-
     // The latency tenant against its run alone
-    for (int run = 1; run < 3; run++) begin
+    for (int run = 1; run < 2; run++) begin
       env.log.check(phase_seen[run] == phase_seen[0], $sformatf(
                     "testbench: run %0d started at wheel phase %0d, run 1 at %0d",
                     run + 1,
@@ -408,7 +408,7 @@
                     latency_max[0]
                     ));
     end
-    for (int run = 0; run < 3; run++)
+    for (int run = 0; run < 2; run++)
       env.log.check(latency_max[run] <= LatencyTarget, $sformatf(
                     "run %0d: worst latency of tenant %0d is %0d cycles, above %0d",
                     run + 1,
