@@ -289,8 +289,8 @@ specification only.
        most once in 64 cycles.
      - Assertions in ``ud_score``, and a probe of 200,000 cycles with up to
        eight saturating tenants that is not in the suite.
-       ``host_claim_leaves`` loads leaves under load but does not yet reach
-       the forced claim (a known issue).
+       ``host_claim_leaves`` writes leaves beside two backlogged tenants but
+       does not yet reach the forced claim (a known issue).
    * - R3-13
      - A field of the feature mask that no node tests is cut off, yet the
        context finishes and its record goes out, or not, depending on other

@@ -316,7 +316,7 @@
     env.board.overflow_ok = '{default: 1'b1};
     env.board.overflow_ok[a] = 1'b0;
 
-    // Traffic: one message of the latency type then four eight-byte fillers, in full payloads
+    // Pack one message of the latency type and four eight-byte fillers a group, in full payloads
     begin
       bytes_t payload;
       while (groups < 280) begin
@@ -756,8 +756,8 @@
   endtask
 
   // Reset while a frame is on the feed, a staging burst is half written, an APB write is in its
-  // access phase and records wait under backpressure; then a feed beat, AW and W, an APB setup
-  // and dec_tready in the first cycle after it
+  // access phase and records wait under backpressure. A feed beat, AW and W, an APB setup and
+  // dec_tready then come in the first cycle after it.
   task test_reset_ports();
     ud_field_table table_ = new();
     ud_model model;
