@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in
 it and were given only the requirements and the plan. A second reading of
 the plan and the requirements raised five more cases, listed under R2, and
 a review of the two changes made during design raised fourteen, listed
-under R3. Each row gives the failing case, its severity, the fix or the
+under R3. A review of the scheduler's timing change raised four, listed
+under R4. Each row gives the failing case, its severity, the fix or the
 reason for none, and the test that covers it. A test that has not been
 written yet is marked as such, and its case is listed in the test plan.
 
@@ -308,3 +309,97 @@ specification only.
        to two cycles after the ``tlast`` beat count as sent) and keeps a
        presented record valid.
      - ``dr6_close_sweep``, ``bad_back_to_back``, ``jumbo_bad_close``
+
+Review of the timing change
+---------------------------
+
+The scheduler change made for timing was reviewed from the requirements,
+the architecture and the interface specification only. It covers the
+queue's overflow and pointer steps decoded from its registered count, one
+row-table read per tenant and bank shared by both row windows, the bind's
+readiness test against the ingress lanes, and the new backlog timing. The
+latency budget was recomputed for its own case, a message bound well
+before its rows become ready, and still totals 23 cycles, because a load
+that takes the read from a full window costs no grant. No fault was found for a reset in
+mid-operation, a bad frame that closes in the cycle in which backlog is
+sampled, a fresh bind while the other lane lands a field, or the cycle
+counts of the two documents, which agree once a grant is counted by its
+decision, one cycle before ``grant_o`` is valid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix and status
+     - Covering test
+   * - R4-1
+     - A tenant owns slots 0 to 3 of every eight in bank 0 and has a
+       four-tree model in two rows there. A one-beat message A arrives in
+       cycle *X*, where the decision of *X*\ +2 uses slot 4, and a one-beat
+       message B arrives in cycle *X*\ +4. A's rows are granted in *X*\ +6
+       and *X*\ +7, and B's in *X*\ +8 and *X*\ +9. By the backlog timing
+       both contexts count in the decisions of *X*\ +7 and *X*\ +8, so the
+       tenant is backlogged although it fits its share and never fills its
+       contexts. Under saturation a host write to bank 0 whose 256 cycles
+       of waiting end in *X*\ +7 takes that slot, and B's second row waits
+       for the next owned slot, in *X*\ +14. B's latency rises by five
+       cycles, three above the tenant's worst case alone, which is A's.
+     - Isolation breach
+     - Open. Two fully arrived contexts make a tenant backlogged even while
+       it uses only its own slots, so a tenant that never fills its
+       contexts is not kept out of backlog, as the fitting rule claims. Let a claimed host write, and
+       every other rule that puts tenants that are not backlogged first,
+       treat a slot owner as backlogged only while its queue holds an
+       entry, and keep the two-context clause for deficit round robin.
+     - None yet
+   * - R4-2
+     - A tenant owns every slot of bank 0 and has the budget's eight rows
+       there. A message of 8 bytes arrives in one beat in cycle *X* and is
+       bound in *X*\ +2. Its load takes the bank's read in the cycle that
+       its first grant empties the window, so the second row is granted in
+       *X*\ +4, the eighth in *X*\ +10, and the record is presented in
+       *X*\ +24, one cycle later than the budget's 23. The next message, one
+       beat in *X*\ +8, then makes the tenant backlogged in the decision of
+       *X*\ +11 as in R4-1, and a claimed host write taking that slot gives
+       it 25 cycles under saturation.
+     - Latency target missed
+     - Open. Let a load read the head row and the row after it in one
+       access, so that a context bound in the cycle of its first grant
+       starts with a full window, and add a one-beat message to the budget
+       and to the latency test.
+     - None yet
+   * - R4-3
+     - A tenant's four contexts are busy and its queue holds 16 entries.
+       In the cycle in which the oldest entry is bound to a released
+       context, a new subscribed message starts and reserves an entry. The
+       specification does not say whether the queue is full in that cycle,
+       although ``DROP_OVERFLOW`` and the records show the outcome. The
+       architecture decodes overflow from the registered count, which is
+       16, so as written an entry is dropped although the bind frees one.
+       If the dropped entry is the oldest, its message gets both a record
+       and a drop.
+     - Specification gap
+     - Open. State that a bind in the same cycle frees its entry first,
+       so nothing is dropped, and decode overflow from the registered count
+       together with that cycle's bind. An entry must never be both bound
+       and dropped.
+     - None yet
+   * - R4-4
+     - A tenant's four contexts hold messages, and the type byte of its
+       fifth message arrives with the beat taken in cycle *X*, a few cycles
+       before or after the oldest record is first presented. Whether the
+       fifth message is queued, and so whether backlog starts with the
+       decision of *X*\ +3, depends on the cycle in which the oldest context
+       is released, which the specification does not give in terms of the
+       ports. The table has no row for a queued entry that leaves the queue
+       when it is bound, so the end of queue backlog cannot be checked
+       either.
+     - Specification gap
+     - Open. Give the cycle from which a released context takes a bind,
+       relative to its record's first presentation with ``dec_tready`` high
+       and the tenant's output queue empty, and add a row for a queued
+       entry that is bound to a context.
+     - None yet
