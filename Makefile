@@ -123,19 +123,12 @@ mutants-add:
 	@test -n "$(COUNT)" || { echo "mutants-add: give COUNT=n"; exit 1; }
 	@$(PYTHON) scripts/mutants_draw.py --build "$(BUILD)/mutants-draw" --count $(COUNT) --add
 
-# Synthesis and timing at full size, unit by unit, then the reduced top. The
-# comparator array is timed as one full-size bank (ud_cmp_bank as bank 0, with
-# the vectors of all eight tenants), because its eight banks are identical and
-# the whole array, over 900,000 cells, takes too long to synthesize and time here.
-SYNTH_TOPS ?= ud_ingress ud_sched ud_cmp_bank ud_leafvec ud_score ud_decide ud_egress ud_regs
+# Synthesis and timing at full size: the repeated bank and tenant on their own,
+# every unit whole with them linked, then the whole top on the unit netlists
+SYNTH_JOBS ?= 1
 
 synth:
-	@failed=0; \
-	for top in $(SYNTH_TOPS); do \
-	  bash syn/synth.sh $$top $(BUILD)/synth/$$top || failed=1; \
-	done; \
-	bash syn/synth.sh ud_top $(BUILD)/synth/ud_top_reduced "-D UD_REDUCED" || failed=1; \
-	exit $$failed
+	@SYNTH_JOBS=$(SYNTH_JOBS) bash syn/synth_all.sh $(BUILD)/synth
 
 clean:
 	rm -rf $(BUILD)

@@ -13,9 +13,13 @@ foreach lib [concat $::env(WC_LIBS) $::env(MACRO_LIBS)] {
   read_liberty $lib
 }
 
-# Read the netlist
+# Read the netlist and those of its children, and link them flat
 read_verilog $out/netlist.v
+foreach netlist $::env(LINK_NETLISTS) {
+  read_verilog $netlist
+}
 link_design $top
+puts "repair: linked [sta::network_leaf_instance_count] cells"
 source $platform/setRC.tcl
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 

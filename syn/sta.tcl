@@ -11,70 +11,80 @@ foreach lib [concat $::env(BC_LIBS) $::env(MACRO_LIBS)] {
   read_liberty -corner bc $lib
 }
 
-# Read netlist and constraints
-read_verilog $::env(NETLIST)
+# Read the netlists and constraints
+foreach netlist $::env(NETLISTS) {
+  read_verilog $netlist
+}
 link_design $top
+puts "sta: cells [sta::network_leaf_instance_count]"
 source $::env(SYN_DIR)/ud.sdc
 
-# Split the input ports into groups of at most 1,000. OpenSTA makes one tag per
-# input delay and its search slows down with the square of their number, so a
-# unit with thousands of input ports (ud_cmp_bank has 20,780) does not finish.
-# The ports are therefore timed one group at a time. Every input path is timed
-# with its full delay in exactly one group, and register and output paths in
-# every group, so the worst slack over the groups is the worst slack of the design.
-set group_size 1000
-set grouped [all_inputs -no_clocks]
-unset_input_delay -clock clk $grouped
-set groups {}
-for {set first 0} {$first < [llength $grouped]} {incr first $group_size} {
-  lappend groups [lrange $grouped $first [expr {$first + $group_size - 1}]]
-}
-puts "sta: [llength $grouped] input ports in [llength $groups] groups"
-
-proc apply_group {ports} {
-  global input_max input_min
-  set_input_delay -clock clk -max $input_max $ports
-  set_input_delay -clock clk -min $input_min $ports
-}
-
-# Find the worst group for setup and for hold
-set worst_setup 1e30
-set worst_hold 1e30
-set setup_group 0
-set hold_group 0
-for {set index 0} {$index < [llength $groups]} {incr index} {
-  set ports [lindex $groups $index]
-  apply_group $ports
-  set setup [worst_slack -max -scene wc]
-  set hold [worst_slack -min -scene bc]
-  puts [format "sta: group %d of %d, setup slack %.1f ps (wc), hold slack %.1f ps (bc)" \
-    [expr {$index + 1}] [llength $groups] $setup $hold]
-  if {$setup < $worst_setup} {
-    set worst_setup $setup
-    set setup_group $index
+# Move the loads of every data input onto one new port, so that OpenSTA sees a
+# single input delay. It makes one tag per input delay and its search slows down
+# with the square of their number (ud_cmp_bank has 20,780 inputs). Inputs are
+# ideal drivers without wire load, so every load keeps its arrival and slew.
+set merged [lsearch -all -inline -not -exact [all_inputs -no_clocks] $reset_port]
+unset_input_delay -clock clk $merged
+make_port data_inputs input
+make_net data_inputs
+connect_pin data_inputs [get_ports data_inputs]
+set merged_nets {}
+set load_port {}
+foreach port $merged {
+  set net [get_nets -quiet [get_full_name $port]]
+  if {$net eq ""} {
+    continue
   }
-  if {$hold < $worst_hold} {
-    set worst_hold $hold
-    set hold_group $index
+  dict set merged_nets $net 1
+  foreach load [get_pins -quiet -of_objects $net] {
+    dict set load_port [get_full_name $load] [get_full_name $port]
+    disconnect_pin $net $load
+    connect_pin data_inputs $load
   }
-  unset_input_delay -clock clk $ports
+}
+set_input_delay -clock clk -max $input_max [get_ports data_inputs]
+set_input_delay -clock clk -min $input_min [get_ports data_inputs]
+puts "sta: [llength $merged] data inputs on one port, [dict size $load_port] loads moved"
+
+# Stop where an output port shares a net with an input, because that path would be lost
+foreach port [all_outputs] {
+  set net [get_nets -quiet [get_full_name $port]]
+  if {$net ne "" && [dict exists $merged_nets $net]} {
+    error "sta: output [get_full_name $port] is wired to an input"
+  }
+}
+
+# Name the input port that starts the worst path of a check
+proc report_input {min_max scene} {
+  set path_end [lindex [find_timing_paths -path_delay $min_max -scenes $scene -group_path_count 1] 0]
+  if {$path_end eq ""} {
+    return
+  }
+  foreach pin [[$path_end path] pins] {
+    set name [get_full_name $pin]
+    if {[dict exists $::load_port $name]} {
+      puts "sta: the worst $min_max path starts at input [dict get $::load_port $name]"
+      return
+    }
+  }
 }
 
 # Report setup at the slow corner
-apply_group [lindex $groups $setup_group]
+set worst_setup [worst_slack -max -scene wc]
 puts "sta: setup at the slow corner"
+report_input max wc
 report_checks -path_delay max -scenes wc -group_path_count 1 -fields {fanout} -digits 1
 puts "sta: worst setup endpoints"
 report_checks -path_delay max -scenes wc -group_path_count 20 -endpoint_path_count 1 \
   -unique_paths_to_endpoint -format end -digits 1
-unset_input_delay -clock clk [lindex $groups $setup_group]
 
 # Report hold at the fast corner
-apply_group [lindex $groups $hold_group]
+set worst_hold [worst_slack -min -scene bc]
 puts "sta: hold at the fast corner"
+report_input min bc
 report_checks -path_delay min -scenes bc -group_path_count 1 -digits 1
 
-# Summarize over the groups
+# Summarize
 puts "sta: worst setup slack (wc)"
 puts [format "clk %.1f" $worst_setup]
 puts "sta: worst hold slack (bc)"

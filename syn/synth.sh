@@ -30,30 +30,63 @@ for macro in fakeram_32x46 fakeram_512x8 fakeregfile_32x46; do
   macro_libs+=" $nldm/$macro.lib"
 done
 export TOP=$top OUT=$(cd "$out" && pwd) DEFINES=$defines SYN_DIR=$syn_dir RTL_F=rtl/ud.f
-rm -f "$OUT/netlist_repaired.v"
+rm -f "$OUT"/{netlist.v,netlist_repaired.v,stat.txt,sta.log,repair.log,summary.txt,*.time}
 export WC_LIBS=$wc_libs BC_LIBS=$bc_libs MACRO_LIBS=$macro_libs
 
-# Synthesize
-echo "synth: $top ${defines:-full size}, yosys log in $OUT/yosys.log"
-start=$SECONDS
-cd "$repo"
-yosys -q -l "$OUT/yosys.log" -c "$syn_dir/synth.tcl" >/dev/null
-echo "synth: $top synthesized in $((SECONDS - start)) s"
+# Find the repaired netlists of the child modules, given as CHILDREN="module=folder ..."
+child_modules="" child_netlists=""
+for child in ${CHILDREN:-}; do
+  netlist=$(cd "${child#*=}" 2>/dev/null && pwd)/netlist_repaired.v
+  test -s "$netlist" || { echo "synth: $top needs ${child%%=*} synthesized first, $netlist is missing"; exit 1; }
+  child_modules+=" ${child%%=*}" child_netlists+=" $netlist"
+done
+export CHILDREN=${child_modules# }
 
-# Repair slew and capacitance in OpenROAD, unless REPAIR=0, then time the netlist
-netlist=$OUT/netlist.v
+# Run one tool under /usr/bin/time, keeping its peak memory
+timed() {
+  local stage=$1
+  shift
+  /usr/bin/time -v -o "$OUT/$stage.time" "$@"
+}
+peak() {
+  awk '/Maximum resident set size/ { printf "%.2f", $NF / 1048576 }' "$OUT/$1.time"
+}
+
+# Synthesize
+echo "synth: $top ${defines:-full size}${CHILDREN:+, linking $CHILDREN}, yosys log in $OUT/yosys.log"
+begin=$SECONDS start=$SECONDS
+cd "$repo"
+timed yosys yosys -q -l "$OUT/yosys.log" -c "$syn_dir/synth.tcl" >/dev/null
+test -s "$OUT/netlist.v" || { echo "synth: $top yosys wrote no netlist"; exit 1; }
+echo "synth: $top synthesized in $((SECONDS - start)) s, peak $(peak yosys) GiB"
+
+# Repair slew and capacitance in OpenROAD on the netlist flattened with its
+# children. REPAIR=link skips it and links the repaired children in OpenSTA.
 if [ "${REPAIR:-1}" = 1 ]; then
   start=$SECONDS
-  openroad -no_init -exit "$syn_dir/repair.tcl" 2>&1 | grep -v "STA-1111" >"$OUT/repair.log"
-  test -s "$OUT/netlist_repaired.v" || { echo "synth: $top repair wrote no netlist, see $OUT/repair.log"; exit 1; }
-  netlist=$OUT/netlist_repaired.v
-  echo "synth: $top repaired in $((SECONDS - start)) s, $(grep -E "RSZ-00(39|38|40)" "$OUT/repair.log" |
-    sed 's/.*\] //' | tr '\n' ' ')"
+  LINK_NETLISTS=$child_netlists timed repair openroad -no_init -exit "$syn_dir/repair.tcl" \
+    >"$OUT/repair.log" 2>&1 || { echo "synth: $top repair failed, see $OUT/repair.log"; exit 1; }
+  grep -q "^repair: wrote" "$OUT/repair.log" && test -s "$OUT/netlist_repaired.v" ||
+    { echo "synth: $top repair wrote no netlist, see $OUT/repair.log"; exit 1; }
+  netlists=$OUT/netlist_repaired.v
+  echo "synth: $top repaired in $((SECONDS - start)) s, peak $(peak repair) GiB, $(grep -E "RSZ-00(39|38|40)" \
+    "$OUT/repair.log" | sed 's/.*\] //' | tr '\n' ' ')"
+elif [ "${REPAIR:-1}" = link ]; then
+  netlists="$OUT/netlist.v$child_netlists"
+else
+  echo "synth: $top REPAIR=${REPAIR} is not 1 or link"
+  exit 1
 fi
+
+# Time the netlist
 start=$SECONDS
-NETLIST=$netlist sta -no_init -exit "$syn_dir/sta.tcl" 2>&1 | grep --line-buffered -v "^Warning 1111" |
-  tee "$OUT/sta.log" | { grep --line-buffered "^sta: group" || true; } | sed -u "s/^sta:/synth: $top/"
-echo "synth: $top timed in $((SECONDS - start)) s, report in $OUT/sta.log"
+NETLISTS=$netlists timed sta sta -no_init -exit "$syn_dir/sta.tcl" 2>&1 | grep --line-buffered -v "^Warning 1111" |
+  tee "$OUT/sta.log" | { grep --line-buffered "^sta: \(cells\|[0-9]* data\|the worst\)" || true; } | sed -u "s/^sta:/synth: $top/"
+echo "synth: $top timed in $((SECONDS - start)) s, peak $(peak sta) GiB, report in $OUT/sta.log"
+if grep -q "Creating black box" "$OUT/sta.log"; then
+  echo "synth: $top FAILED, OpenSTA made black boxes of unknown modules, see $OUT/sta.log"
+  exit 1
+fi
 
 # Sum the generic gates of every submodule, by module and instance name
 awk '
@@ -85,14 +118,21 @@ awk '
 echo "synth: $top generic gates per submodule in $OUT/submodules_summary.txt"
 
 # Summarize
-cells=$(awk '/cells$/ && !c { print $1; c = 1 }' "$OUT/stat.txt")
-area=$(sed -n 's/.*Chip area for .*: *//p' "$OUT/stat.txt" | tail -1)
+cells=$(sed -n 's/^sta: cells \([0-9]*\)$/\1/p' "$OUT/sta.log")
 setup=$(awk '/worst setup slack/ { f = 1 } f && /^clk / { print $2; exit }' "$OUT/sta.log")
 hold=$(awk '/worst hold slack/ { f = 1 } f && /^clk / { print $2; exit }' "$OUT/sta.log")
-echo "synth: $top cells ${cells:-?} area ${area:-?} setup slack ${setup:-?} ps (WC) hold slack ${hold:-?} ps (BC)"
+memory=$(for stage in yosys repair sta; do test -f "$OUT/$stage.time" && peak $stage && echo; done | sort -n | tail -1)
+summary="cells ${cells:-?} setup ${setup:-?} ps (WC) hold ${hold:-?} ps (BC) peak ${memory:-?} GiB time $(((SECONDS - begin) / 60)) min"
+echo "$top ${defines:-full} $summary" >"$OUT/summary.txt"
+echo "synth: $top $summary"
 
-# Fail on a missing or negative slack
-if [ -z "$setup" ] || [ -z "$hold" ] || awk -v s="$setup" -v h="$hold" 'BEGIN { exit !(s < 0 || h < 0) }'; then
+# Fail on a missing count or slack, or a negative slack
+number='^-?[0-9]+(\.[0-9]+)?$'
+if ! [[ $cells =~ ^[0-9]+$ && $setup =~ $number && $hold =~ $number ]]; then
+  echo "synth: $top FAILED, cell count or slack not found in $OUT/sta.log"
+  exit 1
+fi
+if awk -v s="$setup" -v h="$hold" 'BEGIN { exit !(s < 0 || h < 0) }'; then
   echo "synth: $top FAILED timing, worst paths in $OUT/sta.log"
   exit 1
 fi

@@ -14,10 +14,37 @@ proc read_cells {libs} {
   }
 }
 
-# Read the design
+# Turn every instance of a child module into one black box of the child's own
+# name, whose netlist is synthesized on its own and linked in repair and timing
+proc keep_children {} {
+  tee -q -o $::env(OUT)/modules.txt ls
+  set file [open $::env(OUT)/modules.txt]
+  set modules [lmap line [split [read $file] "\n"] {string trim $line}]
+  close $file
+  foreach child $::env(CHILDREN) {
+    set variants [lsearch -all -inline -glob $modules "$child\$*"]
+    if {[llength $variants] == 0} {
+      error "synth: no instance of $child under $::env(TOP)"
+    }
+    puts "synth: keeping [llength $variants] instances of $child as one black box"
+    blackbox "$child\$*"
+    yosys rename [lindex $variants 0] $child
+    foreach variant $variants {
+      chtype -map $variant $child
+    }
+  }
+}
+
+# Read the design, keeping the hierarchy where child modules are linked later
 proc read_design {top args} {
+  if {$::env(CHILDREN) ne ""} {
+    lappend args --best-effort-hierarchy
+  }
   read_slang -D SYNTHESIS -D UD_RAM_MACROS {*}$::env(DEFINES) --ignore-assertions \
-    {*}$args -f $::env(RTL_F) --top $top
+    {*}[lsort -unique $args] -f $::env(RTL_F) --top $top
+  if {$::env(CHILDREN) ne ""} {
+    keep_children
+  }
   setattr -unset init
   hierarchy -check -top $top
 }
@@ -68,7 +95,6 @@ opt_clean -purge
 # Tie constants and buffer feedthroughs
 setundef -zero
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
-splitnets -ports
 insbuf -buf BUFx2_ASAP7_75t_R A Y
 opt_clean -purge
 
