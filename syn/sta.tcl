@@ -2,13 +2,14 @@
 set top $::env(TOP)
 set out $::env(OUT)
 
-# Read both corners
-define_corners wc bc
-foreach lib [concat $::env(WC_LIBS) $::env(MACRO_LIBS)] {
-  read_liberty -corner wc $lib
-}
-foreach lib [concat $::env(BC_LIBS) $::env(MACRO_LIBS)] {
-  read_liberty -corner bc $lib
+# Read the corners, both unless CORNERS names one
+set corners [expr {[info exists ::env(CORNERS)] ? $::env(CORNERS) : "wc bc"}]
+define_corners {*}$corners
+foreach corner $corners {
+  set libs [expr {$corner eq "wc" ? $::env(WC_LIBS) : $::env(BC_LIBS)}]
+  foreach lib [concat $libs $::env(MACRO_LIBS)] {
+    read_liberty -corner $corner $lib
+  }
 }
 
 # Read the netlists and constraints
@@ -70,22 +71,24 @@ proc report_input {min_max scene} {
 }
 
 # Report setup at the slow corner
-set worst_setup [worst_slack -max -scene wc]
-puts "sta: setup at the slow corner"
-report_input max wc
-report_checks -path_delay max -scenes wc -group_path_count 1 -fields {fanout} -digits 1
-puts "sta: worst setup endpoints"
-report_checks -path_delay max -scenes wc -group_path_count 20 -endpoint_path_count 1 \
-  -unique_paths_to_endpoint -format end -digits 1
+if {"wc" in $corners} {
+  set worst_setup [worst_slack -max -scene wc]
+  puts "sta: setup at the slow corner"
+  report_input max wc
+  report_checks -path_delay max -scenes wc -group_path_count 1 -fields {fanout} -digits 1
+  puts "sta: worst setup endpoints"
+  report_checks -path_delay max -scenes wc -group_path_count 20 -endpoint_path_count 1 \
+    -unique_paths_to_endpoint -format end -digits 1
+  puts "sta: worst setup slack (wc)"
+  puts [format "clk %.1f" $worst_setup]
+}
 
 # Report hold at the fast corner
-set worst_hold [worst_slack -min -scene bc]
-puts "sta: hold at the fast corner"
-report_input min bc
-report_checks -path_delay min -scenes bc -group_path_count 1 -digits 1
-
-# Summarize
-puts "sta: worst setup slack (wc)"
-puts [format "clk %.1f" $worst_setup]
-puts "sta: worst hold slack (bc)"
-puts [format "clk %.1f" $worst_hold]
+if {"bc" in $corners} {
+  set worst_hold [worst_slack -min -scene bc]
+  puts "sta: hold at the fast corner"
+  report_input min bc
+  report_checks -path_delay min -scenes bc -group_path_count 1 -digits 1
+  puts "sta: worst hold slack (bc)"
+  puts [format "clk %.1f" $worst_hold]
+}

@@ -30,7 +30,7 @@ for macro in fakeram_32x46 fakeram_512x8 fakeregfile_32x46; do
   macro_libs+=" $nldm/$macro.lib"
 done
 export TOP=$top OUT=$(cd "$out" && pwd) DEFINES=$defines SYN_DIR=$syn_dir RTL_F=rtl/ud.f
-rm -f "$OUT"/{netlist.v,netlist_repaired.v,stat.txt,sta.log,repair.log,summary.txt,*.time}
+rm -f "$OUT"/{netlist.v,netlist_repaired.v,stat.txt,sta*.log,repair.log,summary.txt,*.time}
 export WC_LIBS=$wc_libs BC_LIBS=$bc_libs MACRO_LIBS=$macro_libs
 
 # Find the repaired netlists of the child modules, given as CHILDREN="module=folder ..."
@@ -42,11 +42,22 @@ for child in ${CHILDREN:-}; do
 done
 export CHILDREN=${child_modules# }
 
-# Run one tool under /usr/bin/time, keeping its peak memory
+# Run one tool under /usr/bin/time, keeping its peak memory, and stop it above
+# MEMORY_LIMIT GiB to protect the other jobs on the machine
 timed() {
-  local stage=$1
+  local stage=$1 pid rss limit=$((${MEMORY_LIMIT:-8} * 1048576))
   shift
-  /usr/bin/time -v -o "$OUT/$stage.time" "$@"
+  /usr/bin/time -v -o "$OUT/$stage.time" "$@" &
+  pid=$!
+  while kill -0 $pid 2>/dev/null; do
+    rss=$(ps -o rss= --ppid $pid | awk '{ total += $1 } END { print total + 0 }')
+    if [ "$rss" -gt "$limit" ]; then
+      echo "synth: $top $stage stopped at $((rss / 1048576)) GiB, above MEMORY_LIMIT=${MEMORY_LIMIT:-8} GiB" >&2
+      pkill -P $pid || true
+    fi
+    sleep 5
+  done
+  wait $pid
 }
 peak() {
   awk '/Maximum resident set size/ { printf "%.2f", $NF / 1048576 }' "$OUT/$1.time"
@@ -78,11 +89,18 @@ else
   exit 1
 fi
 
-# Time the netlist
+# Time the netlist at both corners in one run, or one corner a run with STA_SPLIT=1
 start=$SECONDS
-NETLISTS=$netlists timed sta sta -no_init -exit "$syn_dir/sta.tcl" 2>&1 | grep --line-buffered -v "^Warning 1111" |
-  tee "$OUT/sta.log" | { grep --line-buffered "^sta: \(cells\|[0-9]* data\|the worst\)" || true; } | sed -u "s/^sta:/synth: $top/"
-echo "synth: $top timed in $((SECONDS - start)) s, peak $(peak sta) GiB, report in $OUT/sta.log"
+runs="wc bc"
+[ "${STA_SPLIT:-0}" = 1 ] || runs="wc_bc"
+for run in $runs; do
+  CORNERS=${run/_/ } NETLISTS=$netlists timed sta_$run sta -no_init -exit "$syn_dir/sta.tcl" 2>&1 |
+    grep --line-buffered -v "^Warning 1111" | tee "$OUT/sta_$run.log" |
+    { grep --line-buffered "^sta: \(cells\|[0-9]* data\|the worst\)" || true; } | sed -u "s/^sta:/synth: $top/"
+  echo "synth: $top timed ${run/_/ and } in $((SECONDS - start)) s, peak $(peak sta_$run) GiB"
+done
+for run in $runs; do cat "$OUT/sta_$run.log"; done >"$OUT/sta.log"
+echo "synth: $top timing report in $OUT/sta.log"
 if grep -q "Creating black box" "$OUT/sta.log"; then
   echo "synth: $top FAILED, OpenSTA made black boxes of unknown modules, see $OUT/sta.log"
   exit 1
@@ -121,7 +139,7 @@ echo "synth: $top generic gates per submodule in $OUT/submodules_summary.txt"
 cells=$(sed -n 's/^sta: cells \([0-9]*\)$/\1/p' "$OUT/sta.log")
 setup=$(awk '/worst setup slack/ { f = 1 } f && /^clk / { print $2; exit }' "$OUT/sta.log")
 hold=$(awk '/worst hold slack/ { f = 1 } f && /^clk / { print $2; exit }' "$OUT/sta.log")
-memory=$(for stage in yosys repair sta; do test -f "$OUT/$stage.time" && peak $stage && echo; done | sort -n | tail -1)
+memory=$(for stage in yosys repair sta_wc sta_bc sta_wc_bc; do test -f "$OUT/$stage.time" && peak $stage && echo; done | sort -n | tail -1)
 summary="cells ${cells:-?} setup ${setup:-?} ps (WC) hold ${hold:-?} ps (BC) peak ${memory:-?} GiB time $(((SECONDS - begin) / 60)) min"
 echo "$top ${defines:-full} $summary" >"$OUT/summary.txt"
 echo "synth: $top $summary"

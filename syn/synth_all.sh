@@ -54,14 +54,15 @@ for unit in $units; do
 done
 finish $units || status=1
 
-# Time the whole top on the repaired unit netlists. OpenROAD cannot link a
-# black box, so the few gates of the top's own logic are not repaired.
+# Time the whole top on the repaired unit netlists, one corner a run to halve
+# the memory. OpenROAD cannot link a black box, so the top's own few gates are
+# not repaired.
 echo "synth_all: whole top"
 children=""
 for unit in $units; do
   children+=" $unit=$out/$unit"
 done
-launch ud_top "$children" link
+STA_SPLIT=1 launch ud_top "$children" link
 finish ud_top || status=1
 
 # Collect the summaries
