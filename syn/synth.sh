@@ -50,7 +50,7 @@ timed() {
   /usr/bin/time -v -o "$OUT/$stage.time" "$@" &
   pid=$!
   while kill -0 $pid 2>/dev/null; do
-    rss=$(ps -o rss= --ppid $pid | awk '{ total += $1 } END { print total + 0 }')
+    rss=$(ps -o rss= --ppid $pid | awk '{ total += $1 } END { print total + 0 }' || true)
     if [ "$rss" -gt "$limit" ]; then
       echo "synth: $top $stage stopped at $((rss / 1048576)) GiB, above MEMORY_LIMIT=${MEMORY_LIMIT:-8} GiB" >&2
       pkill -P $pid || true
@@ -67,7 +67,8 @@ peak() {
 echo "synth: $top ${defines:-full size}${CHILDREN:+, linking $CHILDREN}, yosys log in $OUT/yosys.log"
 begin=$SECONDS start=$SECONDS
 cd "$repo"
-timed yosys yosys -q -l "$OUT/yosys.log" -c "$syn_dir/synth.tcl" >/dev/null
+timed yosys yosys -q -l "$OUT/yosys.log" -c "$syn_dir/synth.tcl" >/dev/null ||
+  { echo "synth: $top yosys failed, see $OUT/yosys.log"; exit 1; }
 test -s "$OUT/netlist.v" || { echo "synth: $top yosys wrote no netlist"; exit 1; }
 echo "synth: $top synthesized in $((SECONDS - start)) s, peak $(peak yosys) GiB"
 
@@ -136,7 +137,7 @@ awk '
 echo "synth: $top generic gates per submodule in $OUT/submodules_summary.txt"
 
 # Summarize
-cells=$(sed -n 's/^sta: cells \([0-9]*\)$/\1/p' "$OUT/sta.log")
+cells=$(sed -n 's/^sta: cells \([0-9]*\)$/\1/p' "$OUT/sta.log" | head -1)
 setup=$(awk '/worst setup slack/ { f = 1 } f && /^clk / { print $2; exit }' "$OUT/sta.log")
 hold=$(awk '/worst hold slack/ { f = 1 } f && /^clk / { print $2; exit }' "$OUT/sta.log")
 memory=$(for stage in yosys repair sta_wc sta_bc sta_wc_bc; do test -f "$OUT/$stage.time" && peak $stage && echo; done | sort -n | tail -1)
