@@ -19,8 +19,8 @@ for group in AO_RVT_%_nldm_211120 INVBUF_RVT_%_nldm_220122 OA_RVT_%_nldm_211120 
   for corner in SS FF; do
     name=asap7sc7p5t_${group/\%/$corner}.lib
     if [ ! -s "$lib_dir/$name" ]; then
-      if [ -f "$nldm/$name.gz" ]; then zcat "$nldm/$name.gz" >"$lib_dir/$name.tmp"; else cp "$nldm/$name" "$lib_dir/$name.tmp"; fi
-      mv "$lib_dir/$name.tmp" "$lib_dir/$name"
+      if [ -f "$nldm/$name.gz" ]; then zcat "$nldm/$name.gz" >"$lib_dir/$name.$$"; else cp "$nldm/$name" "$lib_dir/$name.$$"; fi
+      mv "$lib_dir/$name.$$" "$lib_dir/$name"
     fi
     if [ $corner = SS ]; then wc_libs+=" $lib_dir/$name"; else bc_libs+=" $lib_dir/$name"; fi
   done
