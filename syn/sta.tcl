@@ -70,11 +70,33 @@ proc report_input {min_max scene} {
   }
 }
 
+# Name the worst path into every unit of a linked top and where it starts
+proc report_units {min_max scene} {
+  foreach cell [get_cells -quiet *] {
+    if {![get_property $cell is_hierarchical]} {
+      continue
+    }
+    set name [get_full_name $cell]
+    set path_end [lindex [find_timing_paths -path_delay $min_max -scenes $scene \
+      -to [get_cells $name/*] -group_path_count 1] 0]
+    if {$path_end eq ""} {
+      continue
+    }
+    set start [get_full_name [lindex [[$path_end path] pins] end-1]]
+    if {[dict exists $::load_port $start]} {
+      set start "input [dict get $::load_port $start]"
+    }
+    puts [format "sta: worst %s path into %s, slack %s ps, from %s" $min_max $name \
+      [sta::format_time [$path_end slack] 1] $start]
+  }
+}
+
 # Report setup at the slow corner
 if {"wc" in $corners} {
   set worst_setup [worst_slack -max -scene wc]
   puts "sta: setup at the slow corner"
   report_input max wc
+  report_units max wc
   report_checks -path_delay max -scenes wc -group_path_count 1 -fields {fanout} -digits 1
   puts "sta: worst setup endpoints"
   report_checks -path_delay max -scenes wc -group_path_count 20 -endpoint_path_count 1 \
@@ -88,6 +110,7 @@ if {"bc" in $corners} {
   set worst_hold [worst_slack -min -scene bc]
   puts "sta: hold at the fast corner"
   report_input min bc
+  report_units min bc
   report_checks -path_delay min -scenes bc -group_path_count 1 -digits 1
   puts "sta: worst hold slack (bc)"
   puts [format "clk %.1f" $worst_hold]
