@@ -140,7 +140,9 @@ echo "synth: $top generic gates per submodule in $OUT/submodules_summary.txt"
 cells=$(sed -n 's/^sta: cells \([0-9]*\)$/\1/p' "$OUT/sta.log" | head -1)
 setup=$(awk '/worst setup slack/ { f = 1 } f && /^clk / { print $2; exit }' "$OUT/sta.log")
 hold=$(awk '/worst hold slack/ { f = 1 } f && /^clk / { print $2; exit }' "$OUT/sta.log")
-memory=$(for stage in yosys repair sta_wc sta_bc sta_wc_bc; do test -f "$OUT/$stage.time" && peak $stage && echo; done | sort -n | tail -1)
+memory=$(for stage in yosys repair sta_wc sta_bc sta_wc_bc; do
+  if [ -f "$OUT/$stage.time" ]; then peak $stage && echo; fi
+done | sort -n | tail -1)
 summary="cells ${cells:-?} setup ${setup:-?} ps (WC) hold ${hold:-?} ps (BC) peak ${memory:-?} GiB time $(((SECONDS - begin) / 60)) min"
 echo "$top ${defines:-full} $summary" >"$OUT/summary.txt"
 echo "synth: $top $summary"

@@ -63,7 +63,7 @@ make elab      # Yosys reads the design and checks latches, loops and drivers
 make coverage  # top-level tests with line coverage, 90% of RTL lines and branches
 make formal    # SymbiYosys proofs under formal/
 make mutants   # planted one-line faults against their catching tests
-make synth     # Yosys and OpenSTA at ASAP7, unit by unit, then the reduced top
+make synth     # Yosys and OpenSTA at ASAP7, every unit and the whole top at full size
 ```
 
 The test command is `make test`. CI (`.ci/run`) runs lint, test, elab,
@@ -104,25 +104,50 @@ proved equivalent at the reduced size.
 
 Synthesis uses Yosys with `read_slang` to ASAP7 RVT cells, OpenROAD
 `repair_design` for slew and capacitance, and OpenSTA at the slow corner
-for setup and the fast corner for hold, before placement, with ideal
-clocks and no wire load, at 2.56 ns. RAMs are fakeram and fakeregfile
-macros. Input ports are timed in groups of 1,000, because OpenSTA slows
-down badly with tens of thousands of constrained inputs. The comparator
-array is timed as one of its eight identical banks (`ud_cmp_bank`),
-because the whole array did not finish.
+(WC) for setup and the fast corner (BC) for hold, before placement, with
+ideal clocks and no wire load, at 2.56 ns. RAMs are fakeram and
+fakeregfile macros. Every unit is synthesized and timed whole at full
+size. The comparator bank (`ud_cmp_bank`) and the scheduler tenant
+(`ud_sched_tenant`) are synthesized once each. `ud_cmp` and `ud_sched`
+keep them as black boxes, and their netlists are linked eight times for
+repair and timing. The eight banks differ only in the bank number that
+selects host row writes and forms the upper fault-address bits, and the
+eight tenants only in the constant tenant field of the score tag, so bank
+0 and tenant 0 stand for all eight.
 
-| Top | Size | Cells | Setup slack (ps) | Hold slack (ps) | Run |
-|---|---|---|---|---|---|
-| `ud_ingress` | full | 75,257 | +644 | +39 | without repair |
-| `ud_sched` | full | 686,589 | -2,044 | +36 | before this build's changes |
-| `ud_sched_tenant` | one of eight | 75,847 | -555 | +31 | without repair, hierarchy kept |
-| `ud_cmp_bank` | one of eight | 117,989 | +590 | +31 | with repair |
-| `ud_leafvec` | full | 221,558 | +1,013 | +36 | without repair |
-| `ud_score` | full | 90,446 | +419 | +39 | without repair |
-| `ud_decide` | full | 5,085 | +470 | +49 | without repair |
-| `ud_egress` | full | 94,201 | +164 | +37 | without repair |
-| `ud_regs` | full | 126,188 | +774 | +37 | without repair |
-| `ud_top` | reduced (`UD_REDUCED`) | 517,249 | +513 | +1 | with repair |
+The whole top is timed by linking the repaired unit netlists under
+`ud_top` in OpenSTA, with the top's own port delays. It is the only run
+that times the paths between units. The top's own logic (one gate) is
+not repaired, because OpenROAD cannot link the units as black boxes, and
+it is timed one corner a run to halve the memory.
+
+OpenSTA makes one tag per input delay, and its search slows down with the
+square of the number of constrained inputs (`ud_cmp` has 28,909).
+`syn/sta.tcl` therefore moves the loads of every data input onto one new
+port that carries the input delay. Inputs are ideal drivers and there is
+no wire load, so each load keeps its arrival and slew. On
+`ud_sched_tenant` this gives the same worst slacks as timing the inputs in
+groups of 1,000 (-80.6 ps setup, +30.8 ps hold), in 2 instead of 16
+minutes.
+
+| Top | Size | Cells | Setup slack (ps, WC) | Hold slack (ps, BC) | Peak memory | Run time | Target |
+|---|---|---|---|---|---|---|---|
+| `ud_ingress` | full | 74,821 | +621.7 | +40.2 | 0.55 GiB | 17 min | `make synth` |
+| `ud_sched` | full, eight tenants linked | 621,507 | -335.4 | +19.1 | 3.27 GiB | 35 min | `make synth` |
+| `ud_sched_tenant` | one of eight | 70,765 | -80.6 | +30.8 | 0.61 GiB | 5 min | `make synth` |
+| `ud_cmp` | full, eight banks linked | 943,915 | +606.8 | +30.8 | 4.05 GiB | 35 min | `make synth` |
+| `ud_cmp_bank` | one of eight | 117,989 | +589.7 | +30.8 | CMPBANKMEM | CMPBANKTIME | `make synth` |
+| `ud_leafvec` | full | 222,759 | +987.7 | +36.0 | 1.39 GiB | 41 min | `make synth` |
+| `ud_score` | full | 89,856 | +296.4 | +41.1 | 0.58 GiB | 13 min | `make synth` |
+| `ud_decide` | full | 5,075 | +412.6 | +49.6 | 0.27 GiB | 2 min | `make synth` |
+| `ud_egress` | full | 94,338 | +137.9 | +36.5 | 0.59 GiB | 18 min | `make synth` |
+| `ud_regs` | full | 126,045 | REGSSETUP | REGSHOLD | REGSMEM | REGSTIME | `make synth` |
+| `ud_top` | full, eight units linked | TOPCELLS | TOPSETUP | TOPHOLD | TOPMEM | TOPTIME | `make synth` |
+
+Cells are leaf instances after repair, RAM macros included, as OpenSTA
+counts them. Run times were measured with seven other jobs sharing the
+eight cores, and `make synth` runs the tops in the order of the table,
+SYNTH_JOBS at a time (one by default).
 
 The largest submodules, in generic Yosys gates before mapping (the
 `submodules.txt` report that `syn/synth.sh` writes), measured before this
@@ -143,9 +168,8 @@ Since then the scheduler's queue and context loads shrank a tenant from
 88,002 to 75,847 mapped cells.
 
 Every figure comes from `syn/synth.sh`, which `make synth` calls for each
-top. Rows marked "without repair" were run before the repair step was
-added and have not been repeated. `syn/config.mk` sets up the stock
-OpenROAD flow at the reduced size. Layout has not been run.
+top. `syn/config.mk` sets up the stock OpenROAD flow at the reduced size.
+Layout has not been run.
 
 ## Known issues
 
