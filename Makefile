@@ -55,7 +55,7 @@ help:
 	@echo "  make mutants-draw  draw the 30 mutants once (refuses when the table has rows)"
 	@echo "  make mutants-add COUNT=n  append n newly drawn rows to the table"
 	@echo "  make venv          Python environment with onnx and onnxruntime in $(VENV)"
-	@echo "  make synth         Yosys to ASAP7, repair, OpenSTA: every unit at full size (one bank of ud_cmp), then the reduced top"
+	@echo "  make synth         Yosys to ASAP7, repair, OpenSTA: every unit and the whole top at full size (SYNTH_JOBS=n)"
 	@echo "  make clean         remove $(BUILD)"
 	@echo "Expected test fragments: $(FRAGMENTS_EXPECTED)"
 	@echo "Known failing tests: $(KNOWN_ISSUES)"

@@ -118,8 +118,8 @@ eight tenants only in the constant tenant field of the score tag, so bank
 The whole top is timed by linking the repaired unit netlists under
 `ud_top` in OpenSTA, with the top's own port delays. It is the only run
 that times the paths between units. The top's own logic (one gate) is
-not repaired, because OpenROAD cannot link the units as black boxes, and
-it is timed one corner a run to halve the memory.
+not repaired, because OpenROAD cannot link the units as black boxes. The
+top is timed one corner a run to save memory.
 
 OpenSTA makes one tag per input delay, and its search slows down with the
 square of the number of constrained inputs (`ud_cmp` has 28,909).
@@ -136,18 +136,20 @@ minutes.
 | `ud_sched` | full, eight tenants linked | 621,507 | -335.4 | +19.1 | 3.27 GiB | 35 min | `make synth` |
 | `ud_sched_tenant` | one of eight | 70,765 | -80.6 | +30.8 | 0.61 GiB | 5 min | `make synth` |
 | `ud_cmp` | full, eight banks linked | 943,915 | +606.8 | +30.8 | 4.05 GiB | 35 min | `make synth` |
-| `ud_cmp_bank` | one of eight | 117,989 | +589.7 | +30.8 | CMPBANKMEM | CMPBANKTIME | `make synth` |
+| `ud_cmp_bank` | one of eight | 117,989 | +589.7 | +30.8 | 0.80 GiB | 7 min | `make synth` |
 | `ud_leafvec` | full | 222,759 | +987.7 | +36.0 | 1.39 GiB | 41 min | `make synth` |
 | `ud_score` | full | 89,856 | +296.4 | +41.1 | 0.58 GiB | 13 min | `make synth` |
 | `ud_decide` | full | 5,075 | +412.6 | +49.6 | 0.27 GiB | 2 min | `make synth` |
 | `ud_egress` | full | 94,338 | +137.9 | +36.5 | 0.59 GiB | 18 min | `make synth` |
-| `ud_regs` | full | 126,045 | REGSSETUP | REGSHOLD | REGSMEM | REGSTIME | `make synth` |
-| `ud_top` | full, eight units linked | TOPCELLS | TOPSETUP | TOPHOLD | TOPMEM | TOPTIME | `make synth` |
+| `ud_regs` | full | 126,045 | +770.9 | +37.3 | 0.80 GiB | 10 min | `make synth` |
+| `ud_top` | full, eight units linked | 2,178,317 | -730.8 | +19.1 | 7.13 GiB | 28 min | `make synth` |
 
 Cells are leaf instances after repair, RAM macros included, as OpenSTA
-counts them. Run times were measured with seven other jobs sharing the
-eight cores, and `make synth` runs the tops in the order of the table,
-SYNTH_JOBS at a time (one by default).
+counts them. `make synth` runs the bank and the tenant first, then the
+units, SYNTH_JOBS at a time (one by default), and the top last. The
+figures come from runs of `syn/synth.sh` made in that order with the
+arguments that `make synth` gives it, while seven other jobs shared the
+eight cores, which lengthened the run times.
 
 The largest submodules, in generic Yosys gates before mapping (the
 `submodules.txt` report that `syn/synth.sh` writes), measured before this
@@ -176,19 +178,29 @@ Layout has not been run.
 Each line is a feature not yet built, a target not yet met or measured,
 or a weakness found by a test, a probe or by reading the design.
 
-- Timing: the scheduler does not meet 2.56 ns. A tenant timed alone
-  (`ud_sched_tenant`, hierarchy kept) misses by 555 ps after two rounds
-  of fixes (from -1,407 ps), on the queue RAM write enable through the
-  pop and occupancy logic, and its score request and readiness outputs
-  follow at -448 and -214 ps. The whole `ud_sched` has not been timed
-  since these changes, and its last figure (-2,044 ps) predates them.
-  The reduced top, which holds the same tenant logic for two tenants,
-  meets 2.56 ns after repair (+513 ps setup, +1 ps hold), so the tenant
-  figure may mostly reflect unbuffered nets, but that has not been shown
-  at full size.
-- The whole eight-bank `ud_cmp` has not been synthesized and timed; one
-  bank has. The design is near two million cells at full size, far past
-  what the flow lays out here, and `make pnr` does not exist yet.
+- Timing: the whole top misses 2.56 ns by 731 ps at WC (`make synth`).
+  The worst paths run from scheduler registers through the score request
+  into the job registers of `ud_score`. The scheduler's side takes about
+  2,080 ps, over its 70% share of the period, and the side in `ud_score`
+  about 1,200 ps, inside its share. TOPUNITS
+- Timing: the scheduler does not meet 2.56 ns on its own either. Timed
+  whole, with eight tenants linked, it misses by 335 ps on a path from the
+  tenant configuration input through tenant 0's readiness and a bank
+  arbiter into a head-row mask register of tenant 2. A tenant timed alone
+  misses by 81 ps from its model-slot input.
+- The unit constraints give 30% of the period to inputs and 30% to
+  outputs, so a path with logic on both sides of a unit boundary can take
+  up to 140% of the period and still pass both unit runs. Only the top
+  run times such paths.
+- Nets between units are not repaired. A unit output that drives several
+  units, and the top's own gate, keep the sizing of the unit runs.
+- The linked `ud_cmp` and `ud_sched` use the netlists of bank 0 and
+  tenant 0 for all eight. The row-write select of bank b compares the
+  bank field with b instead of 0, which changes the input polarity of one
+  gate on a path with +590 ps slack. This was read from the elaborated
+  designs and has not been timed bank by bank.
+- The design holds 2,178,317 cells at full size, far past what the flow
+  lays out here, and `make pnr` does not exist yet.
 - `ud_sched_rows` reads a 32-to-1 mux of 32-bit row masks per port and
   bank, which dominates the scheduler's cell count; sharing one table
   read per bank was not done.
