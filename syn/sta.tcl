@@ -23,7 +23,8 @@ source $::env(SYN_DIR)/ud.sdc
 # Move the loads of every data input onto one new port, so that OpenSTA sees a
 # single input delay. It makes one tag per input delay and its search slows down
 # with the square of their number (ud_cmp_bank has 20,780 inputs). Inputs are
-# ideal drivers without wire load, so every load keeps its arrival and slew.
+# ideal drivers without wire load, so every load keeps its arrival and slew. This
+# holds only while the constraints set no driving cell or input transition.
 set merged [lsearch -all -inline -not -exact [all_inputs -no_clocks] $reset_port]
 unset_input_delay -clock clk $merged
 make_port data_inputs input
