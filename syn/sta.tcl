@@ -25,6 +25,11 @@ source $::env(SYN_DIR)/ud.sdc
 # with the square of their number (ud_cmp_bank has 20,780 inputs). Inputs are
 # ideal drivers without wire load, so every load keeps its arrival and slew. This
 # holds only while the constraints set no driving cell or input transition.
+set file [open $::env(SYN_DIR)/ud.sdc]
+if {[regexp {set_driving_cell|set_drive|set_input_transition} [read $file]]} {
+  error "sta: ud.sdc drives the inputs, which the merged input port would drop"
+}
+close $file
 set merged [lsearch -all -inline -not -exact [all_inputs -no_clocks] $reset_port]
 unset_input_delay -clock clk $merged
 make_port data_inputs input
