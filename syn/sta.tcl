@@ -76,24 +76,30 @@ proc report_input {min_max scene} {
   }
 }
 
-# Name the worst path into every unit of a linked top and where it starts
+# Count the failing endpoints in every unit of a linked top, and name the worst
+# path into each. Listing paths into each unit instead runs out of memory.
 proc report_units {min_max scene} {
-  foreach cell [get_cells -quiet *] {
-    if {![get_property $cell is_hierarchical]} {
-      continue
+  if {[llength [get_cells -quiet -filter "is_hierarchical == 1" *]] == 0} {
+    return
+  }
+  set worst {}
+  set count {}
+  foreach path_end [find_timing_paths -path_delay $min_max -scenes $scene -slack_max 0 \
+    -group_path_count 100000 -endpoint_path_count 1 -unique_paths_to_endpoint] {
+    set pins [[$path_end path] pins]
+    set unit [lindex [split [get_full_name [lindex $pins 0]] /] 0]
+    dict incr count $unit
+    if {![dict exists $worst $unit]} {
+      set start [get_full_name [lindex $pins end-1]]
+      if {[dict exists $::load_port $start]} {
+        set start "input [dict get $::load_port $start]"
+      }
+      dict set worst $unit "worst slack [sta::format_time [$path_end slack] 1] ps, from $start"
     }
-    set name [get_full_name $cell]
-    set path_end [lindex [find_timing_paths -path_delay $min_max -scenes $scene \
-      -to [get_cells $name/*] -group_path_count 1] 0]
-    if {$path_end eq ""} {
-      continue
-    }
-    set start [get_full_name [lindex [[$path_end path] pins] end-1]]
-    if {[dict exists $::load_port $start]} {
-      set start "input [dict get $::load_port $start]"
-    }
-    puts [format "sta: worst %s path into %s, slack %s ps, from %s" $min_max $name \
-      [sta::format_time [$path_end slack] 1] $start]
+  }
+  puts "sta: [dict size $worst] units or ports with failing $min_max endpoints"
+  dict for {unit text} $worst {
+    puts "sta: failing $min_max endpoints in $unit: [dict get $count $unit], $text"
   }
 }
 

@@ -97,7 +97,7 @@ runs="wc bc"
 for run in $runs; do
   CORNERS=${run/_/ } NETLISTS=$netlists timed sta_$run sta -no_init -exit "$syn_dir/sta.tcl" 2>&1 |
     grep --line-buffered -v "^Warning 1111" | tee "$OUT/sta_$run.log" |
-    { grep --line-buffered "^sta: \(cells\|[0-9]* data\|the worst\|worst m\)" || true; } | sed -u "s/^sta:/synth: $top/"
+    { grep --line-buffered "^synth:\|^sta: \(cells\|[0-9]* data\|the worst\|[0-9]* units\|failing\)" || true; } | sed -u "s/^sta:/synth: $top/"
   echo "synth: $top timed ${run/_/ and } in $((SECONDS - start)) s, peak $(peak sta_$run) GiB"
 done
 for run in $runs; do cat "$OUT/sta_$run.log"; done >"$OUT/sta.log"
