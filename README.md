@@ -182,7 +182,10 @@ or a weakness found by a test, a probe or by reading the design.
   The worst paths run from scheduler registers through the score request
   into the job registers of `ud_score`. The scheduler's side takes about
   2,080 ps, over its 70% share of the period, and the side in `ud_score`
-  about 1,200 ps, inside its share. TOPUNITS
+  about 1,200 ps, inside its share. The 20 worst endpoints are all in
+  `ud_score`, and which other unit pairs fail has not been measured.
+  `syn/sta.tcl` now counts the failing endpoints of every unit of the
+  top, but that version has not yet been run on the whole top.
 - Timing: the scheduler does not meet 2.56 ns on its own either. Timed
   whole, with eight tenants linked, it misses by 335 ps on a path from the
   tenant configuration input through tenant 0's readiness and a bank
