@@ -37,7 +37,7 @@ export WC_LIBS=$wc_libs BC_LIBS=$bc_libs MACRO_LIBS=$macro_libs
 child_modules="" child_netlists=""
 for child in ${CHILDREN:-}; do
   netlist=$(cd "${child#*=}" 2>/dev/null && pwd || true)/netlist_repaired.v
-  test -s "$netlist" || { echo "synth: $top needs ${child%%=*} synthesized first, $netlist is missing"; exit 1; }
+  test -s "$netlist" || { echo "synth: $top needs ${child%%=*} synthesized first, ${child#*=}/netlist_repaired.v is missing"; exit 1; }
   child_modules+=" ${child%%=*}" child_netlists+=" $netlist"
 done
 export CHILDREN=${child_modules# }
