@@ -179,13 +179,12 @@ Each line is a feature not yet built, a target not yet met or measured,
 or a weakness found by a test, a probe or by reading the design.
 
 - Timing: the whole top misses 2.56 ns by 731 ps at WC (`make synth`).
-  The worst paths run from scheduler registers through the score request
-  into the job registers of `ud_score`. The scheduler's side takes about
+  Two units have failing endpoints. In `ud_score` 6,146 fail, the worst
+  on paths from scheduler registers through the score request into its
+  job registers. The scheduler's side of such a path takes about
   2,080 ps, over its 70% share of the period, and the side in `ud_score`
-  about 1,200 ps, inside its share. The 20 worst endpoints are all in
-  `ud_score`, and which other unit pairs fail has not been measured.
-  `syn/sta.tcl` now counts the failing endpoints of every unit of the
-  top, but that version has not yet been run on the whole top.
+  about 1,200 ps, inside its share. In `ud_sched` 12,126 fail by up to
+  282 ps, the worst on a path from a register in `ud_regs`.
 - Timing: the scheduler does not meet 2.56 ns on its own either. Timed
   whole, with eight tenants linked, it misses by 335 ps on a path from the
   tenant configuration input through tenant 0's readiness and a bank
