@@ -199,8 +199,8 @@ or a weakness found by a test, a probe or by reading the design.
 - The linked `ud_cmp` and `ud_sched` use the netlists of bank 0 and
   tenant 0 for all eight. The row-write select of bank b compares the
   bank field with b instead of 0, which changes the input polarity of one
-  gate on a path with +590 ps slack. This was read from the elaborated
-  designs and has not been timed bank by bank.
+  gate on a path with +590 ps slack. This was read from the source and
+  from the elaborated banks 0 and 5, and has not been timed bank by bank.
 - The design holds 2,178,317 cells at full size, far past what the flow
   lays out here, and `make pnr` does not exist yet.
 - `ud_sched_rows` reads a 32-to-1 mux of 32-bit row masks per port and
