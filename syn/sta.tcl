@@ -2,80 +2,128 @@
 set top $::env(TOP)
 set out $::env(OUT)
 
-# Read both corners
-define_corners wc bc
-foreach lib [concat $::env(WC_LIBS) $::env(MACRO_LIBS)] {
-  read_liberty -corner wc $lib
-}
-foreach lib [concat $::env(BC_LIBS) $::env(MACRO_LIBS)] {
-  read_liberty -corner bc $lib
+# Read the corners, both unless CORNERS names one
+set corners [expr {[info exists ::env(CORNERS)] ? $::env(CORNERS) : "wc bc"}]
+define_corners {*}$corners
+foreach corner $corners {
+  set libs [expr {$corner eq "wc" ? $::env(WC_LIBS) : $::env(BC_LIBS)}]
+  foreach lib [concat $libs $::env(MACRO_LIBS)] {
+    read_liberty -corner $corner $lib
+  }
 }
 
-# Read netlist and constraints
-read_verilog $::env(NETLIST)
+# Read the netlists and constraints
+foreach netlist $::env(NETLISTS) {
+  read_verilog $netlist
+}
 link_design $top
+puts "sta: cells [sta::network_leaf_instance_count]"
 source $::env(SYN_DIR)/ud.sdc
 
-# Split the input ports into groups of at most 1,000. OpenSTA makes one tag per
-# input delay and its search slows down with the square of their number, so a
-# unit with thousands of input ports (ud_cmp_bank has 20,780) does not finish.
-# The ports are therefore timed one group at a time. Every input path is timed
-# with its full delay in exactly one group, and register and output paths in
-# every group, so the worst slack over the groups is the worst slack of the design.
-set group_size 1000
-set grouped [all_inputs -no_clocks]
-unset_input_delay -clock clk $grouped
-set groups {}
-for {set first 0} {$first < [llength $grouped]} {incr first $group_size} {
-  lappend groups [lrange $grouped $first [expr {$first + $group_size - 1}]]
+# Move the loads of every data input onto one new port, so that OpenSTA sees a
+# single input delay. It makes one tag per input delay and its search slows down
+# with the square of their number (ud_cmp_bank has 20,780 inputs). Inputs are
+# ideal drivers without wire load, so every load keeps its arrival and slew. This
+# holds only while the constraints set no driving cell or input transition.
+set file [open $::env(SYN_DIR)/ud.sdc]
+if {[regexp {set_driving_cell|set_drive|set_input_transition} [read $file]]} {
+  error "sta: ud.sdc drives the inputs, which the merged input port would drop"
 }
-puts "sta: [llength $grouped] input ports in [llength $groups] groups"
+close $file
+set merged [lsearch -all -inline -not -exact [all_inputs -no_clocks] $reset_port]
+unset_input_delay -clock clk $merged
+make_port data_inputs input
+make_net data_inputs
+connect_pin data_inputs [get_ports data_inputs]
+set merged_nets {}
+set load_port {}
+foreach port $merged {
+  set net [get_nets -quiet [get_full_name $port]]
+  if {$net eq ""} {
+    continue
+  }
+  dict set merged_nets $net 1
+  foreach load [get_pins -quiet -of_objects $net] {
+    dict set load_port [get_full_name $load] [get_full_name $port]
+    disconnect_pin $net $load
+    connect_pin data_inputs $load
+  }
+}
+set_input_delay -clock clk -max $input_max [get_ports data_inputs]
+set_input_delay -clock clk -min $input_min [get_ports data_inputs]
+puts "sta: [llength $merged] data inputs on one port, [dict size $load_port] loads moved"
 
-proc apply_group {ports} {
-  global input_max input_min
-  set_input_delay -clock clk -max $input_max $ports
-  set_input_delay -clock clk -min $input_min $ports
+# Stop where an output port shares a net with an input, because that path would be lost
+foreach port [all_outputs] {
+  set net [get_nets -quiet [get_full_name $port]]
+  if {$net ne "" && [dict exists $merged_nets $net]} {
+    error "sta: output [get_full_name $port] is wired to an input"
+  }
 }
 
-# Find the worst group for setup and for hold
-set worst_setup 1e30
-set worst_hold 1e30
-set setup_group 0
-set hold_group 0
-for {set index 0} {$index < [llength $groups]} {incr index} {
-  set ports [lindex $groups $index]
-  apply_group $ports
-  set setup [worst_slack -max -scene wc]
-  set hold [worst_slack -min -scene bc]
-  puts [format "sta: group %d of %d, setup slack %.1f ps (wc), hold slack %.1f ps (bc)" \
-    [expr {$index + 1}] [llength $groups] $setup $hold]
-  if {$setup < $worst_setup} {
-    set worst_setup $setup
-    set setup_group $index
+# Name the input port that starts the worst path of a check
+proc report_input {min_max scene} {
+  set path_end [lindex [find_timing_paths -path_delay $min_max -scenes $scene -group_path_count 1] 0]
+  if {$path_end eq ""} {
+    return
   }
-  if {$hold < $worst_hold} {
-    set worst_hold $hold
-    set hold_group $index
+  foreach pin [[$path_end path] pins] {
+    set name [get_full_name $pin]
+    if {[dict exists $::load_port $name]} {
+      puts "sta: the worst $min_max path starts at input [dict get $::load_port $name]"
+      return
+    }
   }
-  unset_input_delay -clock clk $ports
+}
+
+# Count the failing endpoints in every unit of a linked top, and name the worst
+# path into each. Listing paths into each unit instead runs out of memory.
+proc report_units {min_max scene} {
+  if {[llength [get_cells -quiet -filter "is_hierarchical == 1" *]] == 0} {
+    return
+  }
+  set worst {}
+  set count {}
+  foreach path_end [find_timing_paths -path_delay $min_max -scenes $scene -slack_max 0 \
+    -group_path_count 100000 -endpoint_path_count 1 -unique_paths_to_endpoint] {
+    set pins [[$path_end path] pins]
+    set unit [lindex [split [get_full_name [lindex $pins 0]] /] 0]
+    dict incr count $unit
+    if {![dict exists $worst $unit]} {
+      set start [get_full_name [lindex $pins end-1]]
+      if {[dict exists $::load_port $start]} {
+        set start "input [dict get $::load_port $start]"
+      }
+      dict set worst $unit "worst slack [sta::format_time [$path_end slack] 1] ps, from $start"
+    }
+  }
+  puts "sta: [dict size $worst] units or ports with failing $min_max endpoints"
+  dict for {unit text} $worst {
+    puts "sta: failing $min_max endpoints in $unit: [dict get $count $unit], $text"
+  }
 }
 
 # Report setup at the slow corner
-apply_group [lindex $groups $setup_group]
-puts "sta: setup at the slow corner"
-report_checks -path_delay max -scenes wc -group_path_count 1 -fields {fanout} -digits 1
-puts "sta: worst setup endpoints"
-report_checks -path_delay max -scenes wc -group_path_count 20 -endpoint_path_count 1 \
-  -unique_paths_to_endpoint -format end -digits 1
-unset_input_delay -clock clk [lindex $groups $setup_group]
+if {"wc" in $corners} {
+  set worst_setup [worst_slack -max -scene wc]
+  puts "sta: setup at the slow corner"
+  report_input max wc
+  report_units max wc
+  report_checks -path_delay max -scenes wc -group_path_count 1 -fields {fanout} -digits 1
+  puts "sta: worst setup endpoints"
+  report_checks -path_delay max -scenes wc -group_path_count 20 -endpoint_path_count 1 \
+    -unique_paths_to_endpoint -format end -digits 1
+  puts "sta: worst setup slack (wc)"
+  puts [format "clk %.1f" $worst_setup]
+}
 
 # Report hold at the fast corner
-apply_group [lindex $groups $hold_group]
-puts "sta: hold at the fast corner"
-report_checks -path_delay min -scenes bc -group_path_count 1 -digits 1
-
-# Summarize over the groups
-puts "sta: worst setup slack (wc)"
-puts [format "clk %.1f" $worst_setup]
-puts "sta: worst hold slack (bc)"
-puts [format "clk %.1f" $worst_hold]
+if {"bc" in $corners} {
+  set worst_hold [worst_slack -min -scene bc]
+  puts "sta: hold at the fast corner"
+  report_input min bc
+  report_units min bc
+  report_checks -path_delay min -scenes bc -group_path_count 1 -digits 1
+  puts "sta: worst hold slack (bc)"
+  puts [format "clk %.1f" $worst_hold]
+}

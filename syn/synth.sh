@@ -19,8 +19,8 @@ for group in AO_RVT_%_nldm_211120 INVBUF_RVT_%_nldm_220122 OA_RVT_%_nldm_211120 
   for corner in SS FF; do
     name=asap7sc7p5t_${group/\%/$corner}.lib
     if [ ! -s "$lib_dir/$name" ]; then
-      if [ -f "$nldm/$name.gz" ]; then zcat "$nldm/$name.gz" >"$lib_dir/$name.tmp"; else cp "$nldm/$name" "$lib_dir/$name.tmp"; fi
-      mv "$lib_dir/$name.tmp" "$lib_dir/$name"
+      if [ -f "$nldm/$name.gz" ]; then zcat "$nldm/$name.gz" >"$lib_dir/$name.$$"; else cp "$nldm/$name" "$lib_dir/$name.$$"; fi
+      mv "$lib_dir/$name.$$" "$lib_dir/$name"
     fi
     if [ $corner = SS ]; then wc_libs+=" $lib_dir/$name"; else bc_libs+=" $lib_dir/$name"; fi
   done
@@ -30,30 +30,82 @@ for macro in fakeram_32x46 fakeram_512x8 fakeregfile_32x46; do
   macro_libs+=" $nldm/$macro.lib"
 done
 export TOP=$top OUT=$(cd "$out" && pwd) DEFINES=$defines SYN_DIR=$syn_dir RTL_F=rtl/ud.f
-rm -f "$OUT/netlist_repaired.v"
+rm -f "$OUT"/{netlist.v,netlist_repaired.v,stat.txt,sta*.log,repair.log,summary.txt,*.time}
 export WC_LIBS=$wc_libs BC_LIBS=$bc_libs MACRO_LIBS=$macro_libs
 
-# Synthesize
-echo "synth: $top ${defines:-full size}, yosys log in $OUT/yosys.log"
-start=$SECONDS
-cd "$repo"
-yosys -q -l "$OUT/yosys.log" -c "$syn_dir/synth.tcl" >/dev/null
-echo "synth: $top synthesized in $((SECONDS - start)) s"
+# Find the repaired netlists of the child modules, given as CHILDREN="module=folder ..."
+child_modules="" child_netlists=""
+for child in ${CHILDREN:-}; do
+  netlist=$(cd "${child#*=}" 2>/dev/null && pwd || true)/netlist_repaired.v
+  test -s "$netlist" || { echo "synth: $top needs ${child%%=*} synthesized first, ${child#*=}/netlist_repaired.v is missing"; exit 1; }
+  child_modules+=" ${child%%=*}" child_netlists+=" $netlist"
+done
+export CHILDREN=${child_modules# }
 
-# Repair slew and capacitance in OpenROAD, unless REPAIR=0, then time the netlist
-netlist=$OUT/netlist.v
+# Run one tool under /usr/bin/time, keeping its peak memory, and stop it above
+# MEMORY_LIMIT GiB to protect the other jobs on the machine
+timed() {
+  local stage=$1 pid rss limit=$((${MEMORY_LIMIT:-8} * 1048576))
+  shift
+  /usr/bin/time -v -o "$OUT/$stage.time" "$@" &
+  pid=$!
+  while kill -0 $pid 2>/dev/null; do
+    rss=$(ps -o rss= --ppid $pid | awk '{ total += $1 } END { print total + 0 }' || true)
+    if [ "$rss" -gt "$limit" ]; then
+      echo "synth: $top $stage stopped at $((rss / 1048576)) GiB, above MEMORY_LIMIT=${MEMORY_LIMIT:-8} GiB" >&2
+      pkill -P $pid || true
+    fi
+    sleep 5
+  done
+  wait $pid
+}
+peak() {
+  awk '/Maximum resident set size/ { printf "%.2f", $NF / 1048576 }' "$OUT/$1.time"
+}
+
+# Synthesize
+echo "synth: $top ${defines:-full size}${CHILDREN:+, linking $CHILDREN}, yosys log in $OUT/yosys.log"
+begin=$SECONDS start=$SECONDS
+cd "$repo"
+timed yosys yosys -q -l "$OUT/yosys.log" -c "$syn_dir/synth.tcl" >/dev/null ||
+  { echo "synth: $top yosys failed, see $OUT/yosys.log"; exit 1; }
+test -s "$OUT/netlist.v" || { echo "synth: $top yosys wrote no netlist"; exit 1; }
+echo "synth: $top synthesized in $((SECONDS - start)) s, peak $(peak yosys) GiB"
+
+# Repair slew and capacitance in OpenROAD on the netlist flattened with its
+# children. REPAIR=link skips it and links the repaired children in OpenSTA.
 if [ "${REPAIR:-1}" = 1 ]; then
   start=$SECONDS
-  openroad -no_init -exit "$syn_dir/repair.tcl" 2>&1 | grep -v "STA-1111" >"$OUT/repair.log"
-  test -s "$OUT/netlist_repaired.v" || { echo "synth: $top repair wrote no netlist, see $OUT/repair.log"; exit 1; }
-  netlist=$OUT/netlist_repaired.v
-  echo "synth: $top repaired in $((SECONDS - start)) s, $(grep -E "RSZ-00(39|38|40)" "$OUT/repair.log" |
-    sed 's/.*\] //' | tr '\n' ' ')"
+  LINK_NETLISTS=$child_netlists timed repair openroad -no_init -exit "$syn_dir/repair.tcl" \
+    >"$OUT/repair.log" 2>&1 || { echo "synth: $top repair failed, see $OUT/repair.log"; exit 1; }
+  grep -q "^repair: wrote" "$OUT/repair.log" && test -s "$OUT/netlist_repaired.v" ||
+    { echo "synth: $top repair wrote no netlist, see $OUT/repair.log"; exit 1; }
+  netlists=$OUT/netlist_repaired.v
+  echo "synth: $top repaired in $((SECONDS - start)) s, peak $(peak repair) GiB, $(grep -E "RSZ-00(39|38|40)" \
+    "$OUT/repair.log" | sed 's/.*\] //' | tr '\n' ' ')"
+elif [ "${REPAIR:-1}" = link ]; then
+  netlists="$OUT/netlist.v$child_netlists"
+else
+  echo "synth: $top REPAIR=${REPAIR} is not 1 or link"
+  exit 1
 fi
+
+# Time the netlist at both corners in one run, or one corner a run with STA_SPLIT=1
 start=$SECONDS
-NETLIST=$netlist sta -no_init -exit "$syn_dir/sta.tcl" 2>&1 | grep --line-buffered -v "^Warning 1111" |
-  tee "$OUT/sta.log" | { grep --line-buffered "^sta: group" || true; } | sed -u "s/^sta:/synth: $top/"
-echo "synth: $top timed in $((SECONDS - start)) s, report in $OUT/sta.log"
+runs="wc bc"
+[ "${STA_SPLIT:-0}" = 1 ] || runs="wc_bc"
+for run in $runs; do
+  CORNERS=${run/_/ } NETLISTS=$netlists timed sta_$run sta -no_init -exit "$syn_dir/sta.tcl" 2>&1 |
+    grep --line-buffered -v "^Warning 1111" | tee "$OUT/sta_$run.log" |
+    { grep --line-buffered "^synth:\|^sta: \(cells\|[0-9]* data\|the worst\|[0-9]* units\|failing\)" || true; } | sed -u "s/^sta:/synth: $top/"
+  echo "synth: $top timed ${run/_/ and } in $((SECONDS - start)) s, peak $(peak sta_$run) GiB"
+done
+for run in $runs; do cat "$OUT/sta_$run.log"; done >"$OUT/sta.log"
+echo "synth: $top timing report in $OUT/sta.log"
+if grep -q "Creating black box" "$OUT/sta.log"; then
+  echo "synth: $top FAILED, OpenSTA made black boxes of unknown modules, see $OUT/sta.log"
+  exit 1
+fi
 
 # Sum the generic gates of every submodule, by module and instance name
 awk '
@@ -85,14 +137,23 @@ awk '
 echo "synth: $top generic gates per submodule in $OUT/submodules_summary.txt"
 
 # Summarize
-cells=$(awk '/cells$/ && !c { print $1; c = 1 }' "$OUT/stat.txt")
-area=$(sed -n 's/.*Chip area for .*: *//p' "$OUT/stat.txt" | tail -1)
+cells=$(sed -n 's/^sta: cells \([0-9]*\)$/\1/p' "$OUT/sta.log" | head -1)
 setup=$(awk '/worst setup slack/ { f = 1 } f && /^clk / { print $2; exit }' "$OUT/sta.log")
 hold=$(awk '/worst hold slack/ { f = 1 } f && /^clk / { print $2; exit }' "$OUT/sta.log")
-echo "synth: $top cells ${cells:-?} area ${area:-?} setup slack ${setup:-?} ps (WC) hold slack ${hold:-?} ps (BC)"
+memory=$(for stage in yosys repair sta_wc sta_bc sta_wc_bc; do
+  if [ -f "$OUT/$stage.time" ]; then peak $stage && echo; fi
+done | sort -n | tail -1)
+summary="cells ${cells:-?} setup ${setup:-?} ps (WC) hold ${hold:-?} ps (BC) peak ${memory:-?} GiB time $(((SECONDS - begin) / 60)) min"
+echo "$top ${defines:-full} $summary" >"$OUT/summary.txt"
+echo "synth: $top $summary"
 
-# Fail on a missing or negative slack
-if [ -z "$setup" ] || [ -z "$hold" ] || awk -v s="$setup" -v h="$hold" 'BEGIN { exit !(s < 0 || h < 0) }'; then
+# Fail on a missing count or slack, or a negative slack
+number='^-?[0-9]+(\.[0-9]+)?$'
+if ! [[ $cells =~ ^[0-9]+$ && $setup =~ $number && $hold =~ $number ]]; then
+  echo "synth: $top FAILED, cell count or slack not found in $OUT/sta.log"
+  exit 1
+fi
+if awk -v s="$setup" -v h="$hold" 'BEGIN { exit !(s < 0 || h < 0) }'; then
   echo "synth: $top FAILED timing, worst paths in $OUT/sta.log"
   exit 1
 fi
