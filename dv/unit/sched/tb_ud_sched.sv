@@ -305,7 +305,7 @@ module tb_ud_sched;
       end
     end
     repeat (rng.range(
-        0, tc.frame_gap
+        tc.min_frame_gap, tc.frame_gap
     )) begin
       beat_c idle;
       idle = new();
@@ -983,6 +983,7 @@ module tb_ud_sched;
     c.type_pct = 60;
     c.bad_pct = 0;
     c.gap_pct = 10;
+    c.min_frame_gap = 0;
     c.frame_gap = 20;
     c.ready_pct = 80;
     c.release_max = 12;
@@ -1173,6 +1174,52 @@ module tb_ud_sched;
     c.type_pct = 100;
     c.gap_pct = 0;
     c.frame_gap = 8;
+    c.ready_pct = 100;
+    c.release_max = 4;
+    c.credit_max = 4;
+    c.no_overflow = 1'b1;
+    c.bubble = 1'b1;
+    list.push_back(c);
+
+    // One-beat messages a few cycles apart, each with eight rows in bank 0
+    c = base_cfg("bubble_one_beat", 123);
+    c.tenants = 1;
+    c.frames = 60;
+    c.min_len = 8;
+    c.max_len = 8;
+    c.min_payload = 8;
+    c.max_payload = 8;
+    c.max_offset = 4;
+    c.min_rows = 0;
+    c.max_rows = 1;
+    c.first_bank_rows = 8;
+    c.type_pct = 100;
+    c.gap_pct = 0;
+    c.min_frame_gap = 7;
+    c.frame_gap = 12;
+    c.ready_pct = 100;
+    c.release_max = 4;
+    c.credit_max = 4;
+    c.no_overflow = 1'b1;
+    c.bubble = 1'b1;
+    list.push_back(c);
+
+    // Two one-beat messages one beat apart with four rows each, all in bank 0
+    c = base_cfg("bubble_one_beat_pairs", 124);
+    c.tenants = 1;
+    c.frames = 60;
+    c.min_len = 8;
+    c.max_len = 8;
+    c.min_payload = 16;
+    c.max_payload = 16;
+    c.max_offset = 4;
+    c.min_rows = 0;
+    c.max_rows = 0;
+    c.first_bank_rows = 4;
+    c.type_pct = 100;
+    c.gap_pct = 0;
+    c.min_frame_gap = 12;
+    c.frame_gap = 16;
     c.ready_pct = 100;
     c.release_max = 4;
     c.credit_max = 4;

@@ -50,6 +50,7 @@ package ud_sched_tb_pkg;
     int type_pct;
     int bad_pct;
     int gap_pct;
+    int min_frame_gap;
     int frame_gap;
     int ready_pct;
     int release_max;
