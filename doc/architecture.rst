@@ -125,7 +125,15 @@ serves, then the other port. A load always reads the head row at once,
 and a window refills in the cycle of its grant, so the served port can
 take a grant every cycle. Only when a load takes the read in the cycle
 that empties the served port's window is that port's next row ready a
-cycle later.
+cycle later. A window that was loaded, or bound in the cycle after its
+prefetch, holds one row while it is granted every cycle, so the next load
+of the other port costs it a cycle.
+
+A message bound while the tenant is idle issues from the prefetched
+window in its bind cycle. A message bound while another context still
+holds a port is loaded in the next cycle, so its first row is granted two
+cycles after the bind at the earliest. The ``bubble_one_beat`` and
+``bubble_one_beat_pairs`` unit tests show both delays.
 
 A context that ends without finishing (dropped as truncated, void or
 faulted) stays allocated until its last granted row has merged, so a
@@ -250,7 +258,9 @@ finishes one cycle earlier than its full pass would.
 The registers added for timing add no cycle to this path. The operand
 vector is registered in the cycle of the node read, and the queue writes
 a vector a cycle after its message ends, off this path. The queue decodes its overflow and
-next pointers from its registered count, and its drop counts are taken
+next pointers from flags of its registered count and the cycle's pop, so a
+full queue that binds its head while one new message starts drops nothing,
+and the bound head is never counted as an overflow. Its drop counts are taken
 from registered drop masks, so neither the readiness outputs nor the queue
 RAM enables depend on the queue's arithmetic in the same cycle. A message
 bound in the cycle its row becomes ready tests that row against its

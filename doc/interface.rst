@@ -495,7 +495,11 @@ while two or more of its contexts hold messages that have fully arrived
 and still have rows to issue. Each tenant has four contexts and a 16-entry queue. A
 message that finds every context busy, or older messages waiting, is
 queued. When the queue is full its oldest entry is dropped and counted in
-``DROP_OVERFLOW``, so an overloaded tenant loses only its own work.
+``DROP_OVERFLOW``, so an overloaded tenant loses only its own work. An
+entry bound to a context leaves the queue before the cycle's new messages
+are counted, so a full queue that binds its oldest entry in the cycle in
+which a new message starts takes that message and drops nothing. An entry
+is never both bound and dropped.
 
 Backlog timing
 ~~~~~~~~~~~~~~
@@ -508,8 +512,8 @@ at the earliest.
 
 The decision of cycle *n* sees each tenant's backlog as it stood at the
 end of cycle *n*\ -1. The table gives the first decision that sees each
-event, where *X* is the cycle in which the feed beat is taken and *m* the
-cycle of a decision.
+event, where *X* is the cycle in which the feed beat is taken, *m* the
+cycle of a decision and *c* the cycle of a bind.
 
 .. list-table::
    :header-rows: 1
@@ -528,10 +532,26 @@ cycle of a decision.
      - *m*\ +2
    * - A prefix pass settles the last row of a context
      - *m*\ +4
+   * - The oldest queued entry is bound to a context and leaves the queue
+     - *c*\ +1
 
 The decision of cycle *m*\ +1 therefore still counts a context whose last
 row was granted in cycle *m*. A message that is truncated or voided when
-it ends never counts as fully arrived.
+it ends never counts as fully arrived. A bound entry no longer counts as
+queued, but its message can still count as one of two fully arrived
+contexts.
+
+A context is freed in the cycle in which its record reaches the output
+stage, and *R* is the cycle after it. When the tenant's output queue is
+empty and ``dec_tready`` is high, *R* is the cycle in which ``dec_tvalid``
+first presents the record, and otherwise the record is presented later.
+The context can take a bind from cycle *R* on, and the oldest queued entry
+is bound in cycle *R*. The entry is bound in cycle *R*\ +1 instead when its
+message ended with a beat taken in cycle *R*\ -3, because its vector is
+written to the queue in cycle *R*. While the queue is empty, a message
+whose type byte arrives with a beat taken in cycle *R*\ -2 or later can be
+bound to the freed context at once, and one whose type byte arrives
+earlier is queued when no other context is free.
 
 Neither the grants nor the backlog are visible at the ports, so you see
 this rule only through latency. For example, give a tenant one slot of an
