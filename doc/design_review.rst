@@ -349,12 +349,21 @@ decision, one cycle before ``grant_o`` is valid.
        for the next owned slot, in *X*\ +14. B's latency rises by five
        cycles, three above the tenant's worst case alone, which is A's.
      - Isolation breach
-     - Open. Two fully arrived contexts make a tenant backlogged even while
-       it uses only its own slots, so a tenant that never fills its
-       contexts is not kept out of backlog, as the fitting rule claims. Let a claimed host write, and
-       every other rule that puts tenants that are not backlogged first,
-       treat a slot owner as backlogged only while its queue holds an
-       entry, and keep the two-context clause for deficit round robin.
+     - Open, known issue. The RTL behaves as described. The tenant's
+       backlog flag is taken from registers and is set while its queue
+       holds an entry or while two of its contexts have fully arrived with
+       rows left, and a claimed host write holds a backlogged owner's grant
+       in its own slot. The fitting rule's third condition therefore does
+       not keep such a tenant out of backlog. The residual risk is that a
+       tenant inside its share whose next message fully arrives before the
+       last row of the previous one is granted can lose one owned slot to a
+       forced host write, and can lose its priority at the shared stages in
+       the same cycles. The proposed fix stands: let a claimed write, and
+       every rule that puts tenants that are not backlogged first, treat a
+       slot owner as backlogged only while its queue holds an entry, and
+       keep the two-context clause for deficit round robin. It was not made
+       because it changes the host claim bound and needs the isolation and
+       host claim tests rerun.
      - None yet
    * - R4-2
      - A tenant owns every slot of bank 0 and has the budget's eight rows
@@ -367,11 +376,27 @@ decision, one cycle before ``grant_o`` is valid.
        *X*\ +11 as in R4-1, and a claimed host write taking that slot gives
        it 25 cycles under saturation.
      - Latency target missed
-     - Open. Let a load read the head row and the row after it in one
-       access, so that a context bound in the cycle of its first grant
-       starts with a full window, and add a one-beat message to the budget
-       and to the latency test.
-     - None yet
+     - Open, known issue. The case as written does not occur, because a message
+       bound to a tenant that has been idle for two cycles without a row-table
+       write issues from the full window prefetched while idle. Its eighth row
+       is granted in *X*\ +9, so its context no longer counts in the decision
+       of *X*\ +11 and the next message does not make the tenant backlogged.
+       Two related cases do occur. A message bound while the previous context
+       still holds a port is loaded in the cycle after its bind, so with
+       one-beat messages eight cycles apart the first row of the second one,
+       whose beat is taken in *X*\ +8, is granted in *X*\ +12 instead of
+       *X*\ +10. By the budget's later stages its record comes 25 cycles after its
+       beat. A window that holds one row while it is granted every cycle loses
+       a cycle to the next load of the other port. Because every row-table
+       write drops the prefetch of every idle tenant, a message that starts in
+       the cycle after a host row write of any tenant is loaded in the same
+       way, and one that starts a cycle later begins with a one-row window. The
+       proposed fix is to keep the model's first rows prefetched on the free
+       younger port whenever no context waits for it, not only while the tenant
+       is idle, and to give the served port the read ahead of that prefetch
+       when its window would run empty. It then needs the latency and
+       throughput tests rerun, and a one-beat case added to the latency test.
+     - ``bubble_one_beat``, ``bubble_one_beat_pairs`` (unit, both fail)
    * - R4-3
      - A tenant's four contexts are busy and its queue holds 16 entries.
        In the cycle in which the oldest entry is bound to a released
@@ -383,10 +408,13 @@ decision, one cycle before ``grant_o`` is valid.
        If the dropped entry is the oldest, its message gets both a record
        and a drop.
      - Specification gap
-     - Open. State that a bind in the same cycle frees its entry first,
-       so nothing is dropped, and decode overflow from the registered count
-       together with that cycle's bind. An entry must never be both bound
-       and dropped.
+     - Specification fixed. The RTL already decodes overflow from the
+       registered count together with the cycle's pop, and a popped head is
+       never marked as an overflow, so nothing is dropped in this case. The
+       specification now states that a bound entry leaves the queue before
+       the new messages of its cycle are counted, and that an entry is
+       never both bound and dropped. The architecture says the same of the
+       decode. Checked by reading the queue, without a new test.
      - None yet
    * - R4-4
      - A tenant's four contexts hold messages, and the type byte of its
@@ -399,8 +427,15 @@ decision, one cycle before ``grant_o`` is valid.
        when it is bound, so the end of queue backlog cannot be checked
        either.
      - Specification gap
-     - Open. Give the cycle from which a released context takes a bind,
-       relative to its record's first presentation with ``dec_tready`` high
-       and the tenant's output queue empty, and add a row for a queued
-       entry that is bound to a context.
+     - Specification fixed. The backlog timing now has a row for a queued
+       entry that leaves the queue at its bind (first decision *c*\ +1),
+       and gives the release in port terms. A context is freed in the cycle
+       before ``dec_tvalid`` first presents its record, in cycle *R*, when
+       the output queue is empty and ``dec_tready`` is high, and earlier
+       otherwise. The oldest
+       queued entry is bound in *R*, or in *R*\ +1 when its message ended
+       with a beat taken in *R*\ -3. While the queue is empty, a message
+       whose type byte comes with a beat taken in *R*\ -2 or later is
+       bound at once instead of queued. Checked by reading the scheduler,
+       the queue and the output stage, without a new test.
      - None yet
