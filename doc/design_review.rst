@@ -394,8 +394,11 @@ decision, one cycle before ``grant_o`` is valid.
        proposed fix is to keep the model's first rows prefetched on the free
        younger port whenever no context waits for it, not only while the tenant
        is idle, and to give the served port the read ahead of that prefetch
-       when its window would run empty. It then needs the latency and
-       throughput tests rerun, and a one-beat case added to the latency test.
+       when its window would run empty. A first version passed
+       ``bubble_one_beat`` but gave tenant 1 between 4 and 15 overflow drops
+       in the unit ``line_rate`` run on seed 3115, so it was not kept. A
+       fix also needs the latency and throughput tests rerun, and a
+       one-beat case added to the latency test.
      - ``bubble_one_beat``, ``bubble_one_beat_pairs`` (unit, both fail)
    * - R4-3
      - A tenant's four contexts are busy and its queue holds 16 entries.
