@@ -1,3 +1,6 @@
 `verilator_config
 // Lint waivers for the RTL. Each lint_off needs a comment line above it
 // giving the reason.
+// At the layout size the widest descriptor field is 24 bits, so the top byte
+// of a descriptor write is not used.
+lint_off -rule UNUSEDSIGNAL -file "*/ud_regs_desc.sv" -match "*'wr_data_i'[31:24]*"

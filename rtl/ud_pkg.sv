@@ -34,6 +34,21 @@ package ud_pkg;
       leaf_words: 512,
       out_depth: 16
   };
+`elsif UD_LAYOUT
+  localparam ud_cfg_t UdCfg = '{
+      banks: 2,
+      rows: 8,
+      lanes: 8,
+      tree_slots: 4,
+      tenants: 2,
+      contexts: 2,
+      queue_depth: 8,
+      types: 16,
+      fields: 8,
+      classes: 8,
+      leaf_words: 64,
+      out_depth: 4
+  };
 `else
   localparam ud_cfg_t UdCfg = '{
       banks: 8,

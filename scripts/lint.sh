@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Lint the shipped and reduced builds
+# Lint the shipped, reduced and layout builds
 set -euo pipefail
 
 out=${1:-build/lint}
@@ -29,7 +29,7 @@ if ! awk '
 fi
 slang_waivers=$(awk '/^[[:space:]]*(#|$)/ { next } { print $1 }' lint/slang.txt)
 
-# Run both tools on both builds at once
+# Run both tools on every build at once
 run() {
   local name=$1
   shift
@@ -39,9 +39,10 @@ run() {
   echo "$status" >"$out/$name.rc"
   echo $((SECONDS - start)) >"$out/$name.time"
 }
-for build in shipped reduced; do
+for build in shipped reduced layout; do
   defines=()
   [ "$build" = reduced ] && defines=(UD_REDUCED)
+  [ "$build" = layout ] && defines=(UD_LAYOUT)
   echo "lint: starting verilator --lint-only -Wall and slang -Wextra, $build build"
   run "verilator-$build" "${VERILATOR:-verilator}" --lint-only -Wall "${defines[@]/#/+define+}" \
     lint/*.vlt -f "$rtl_list" --top-module "$top" &
@@ -52,7 +53,7 @@ done
 wait
 
 # Report each run
-for name in verilator-shipped slang-shipped verilator-reduced slang-reduced; do
+for name in verilator-shipped slang-shipped verilator-reduced slang-reduced verilator-layout slang-layout; do
   log=$out/$name.log
   pattern='^%'
   [ "${name%%-*}" = slang ] && pattern='warning:|error:'
@@ -70,4 +71,4 @@ if [ "$failed" -ne 0 ]; then
   echo "lint: FAILED"
   exit 1
 fi
-echo "lint: clean on the shipped and reduced builds"
+echo "lint: clean on the shipped, reduced and layout builds"

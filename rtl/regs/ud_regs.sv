@@ -74,7 +74,8 @@ module ud_regs
   localparam int unsigned TenantTagW = WordW - TenantSelW - OffsetW;
   localparam logic [TenantTagW-1:0] TenantTag = 3'b001;
   localparam int unsigned FieldTagW = WordW - TypeW - FeatW;
-  localparam logic [FieldTagW-1:0] FieldTag = 5'b0_0010;
+  localparam logic [WordW-1:0] FieldWord = 'h400;
+  localparam logic [FieldTagW-1:0] FieldTag = FieldWord[WordW-1-:FieldTagW];
 
   logic [       WordW-1:0]                rd_addr;
   logic [    ApbDataW-1:0]                rd_data;

@@ -117,7 +117,7 @@ module ud_regs_desc
         case (rd_index)
           WordTypeMask: rd_data_o = ApbDataW'(desc_q.type_mask);
           WordNout: rd_data_o = ApbDataW'(desc_q.nout);
-          WordFeatureMask: rd_data_o = desc_q.feature_mask;
+          WordFeatureMask: rd_data_o[NumFields-1:0] = desc_q.feature_mask;
           WordFireClasses: rd_data_o = ApbDataW'(desc_q.fire_classes);
           WordFireMinScore: rd_data_o = ApbDataW'(desc_q.fire_min_score);
           WordFireMinMargin: rd_data_o = ApbDataW'(desc_q.fire_min_margin);

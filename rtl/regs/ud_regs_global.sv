@@ -40,7 +40,8 @@ module ud_regs_global
   localparam int unsigned FieldTagW = WordW - TypeW - FeatW;
   localparam logic [WordW-RegW-1:0] GlobalTag = '0;
   localparam logic [WheelTagW-1:0] WheelTag = 6'b00_0001;
-  localparam logic [FieldTagW-1:0] FieldTag = 5'b0_0010;
+  localparam logic [WordW-1:0] FieldWord = 'h400;
+  localparam logic [FieldTagW-1:0] FieldTag = FieldWord[WordW-1-:FieldTagW];
 
   // Global words
   localparam logic [RegW-1:0] RegId = 4'h0;
