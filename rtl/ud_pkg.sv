@@ -37,14 +37,14 @@ package ud_pkg;
 `elsif UD_LAYOUT
   localparam ud_cfg_t UdCfg = '{
       banks: 2,
-      rows: 8,
-      lanes: 8,
+      rows: 4,
+      lanes: 4,
       tree_slots: 4,
       tenants: 2,
       contexts: 2,
       queue_depth: 8,
-      types: 16,
-      fields: 8,
+      types: 4,
+      fields: 4,
       classes: 8,
       leaf_words: 64,
       out_depth: 4

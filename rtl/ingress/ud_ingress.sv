@@ -178,7 +178,7 @@ module ud_ingress
   assign ongoing = run && active_q;
   assign idle = run && !active_q && !held_q;
   assign held_take = run && held_q && keep_ok;
-  assign held_reserved_bad = data_q[0][7:4] != '0;
+  assign held_reserved_bad = data_q[0][7:TypeW] != '0;
   assign held_start = held_take && !held_reserved_bad;
 
   // Find the next header
@@ -209,7 +209,7 @@ module ud_ingress
   assign hdr_type_here = (hdr_pos != ByteSelW'(BeatBytes - 1)) && keep_q[hdr_pos+1'b1];
   assign hdr_type_byte = data_q[hdr_pos+1'b1];
   assign hdr_len_bad = hdr_len < LenW'(MinLen);
-  assign hdr_reserved_bad = hdr_type_byte[7:4] != '0;
+  assign hdr_reserved_bad = hdr_type_byte[7:TypeW] != '0;
   assign hdr_start = hdr_here && !hdr_len_bad && hdr_type_here && !hdr_reserved_bad;
   assign hdr_held = hdr_here && !hdr_len_bad && !hdr_type_here;
   assign hdr_bad = hdr_here && (hdr_len_bad || (hdr_type_here ? hdr_reserved_bad : last_q));
