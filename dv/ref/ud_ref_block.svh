@@ -253,7 +253,7 @@ class ud_ref;
     active = active_model(tenant);
     if (shadow == null) return 0;
     code = 7;
-    for (int b = 0; b < 8; b++) begin
+    for (int b = 0; b < RefNumBanks; b++) begin
       int first;
       int count;
       bit [15:0] trees;
@@ -262,7 +262,7 @@ class ud_ref;
       trees = shadow.tree_mask[b];
       if (count > 0 &&
           (first < part_row_lo[tenant] || first + count - 1 > part_row_hi[tenant] ||
-           first + count - 1 > 31) && code > 1)
+           first + count - 1 > RefNumRows - 1) && code > 1)
         code = 1;
       for (int s = 0; s < 16; s++)
       if (trees[s] && (s < part_slot_lo[tenant] || s > part_slot_hi[tenant]) && code > 2) code = 2;

@@ -39,15 +39,15 @@ class ud_tree;
   endfunction
 
   function int bank();
-    return id % 8;
+    return id % RefNumBanks;
   endfunction
 
   function int tree_slot();
-    return id / 8;
+    return id / RefNumBanks;
   endfunction
 
   function int sub_bank();
-    return (id / 8) % 2;
+    return (id / RefNumBanks) % 2;
   endfunction
 
   function int words();
@@ -158,8 +158,8 @@ class ud_row;
     bit [63:0] word;
     word = '0;
     for (int k = 0; k < 4; k++) begin
-      word[5*k+4]  = hdr_valid[k];
-      word[5*k+:4] = 4'(hdr_slot[k]);
+      word[(RefSlotW+1)*k+RefSlotW] = hdr_valid[k];
+      for (int b = 0; b < RefSlotW; b++) word[(RefSlotW+1)*k+b] = hdr_slot[k][b];
     end
     return word;
   endfunction
@@ -482,7 +482,7 @@ class ud_model;
         int sel;
         tree = trees[remaining[j]/64];
         pos  = remaining[j] % 64;
-        sel  = (row.nlanes < 32) ? row.select(tree.tree_slot()) : -1;
+        sel  = (row.nlanes < RefNumLanes) ? row.select(tree.tree_slot()) : -1;
         if (sel < 0) begin
           left.push_back(remaining[j]);
           continue;
@@ -523,7 +523,7 @@ class ud_model;
 
     landing(ft, land);
     avail = row_hi - row_lo + 1;
-    for (int b = 0; b < 8; b++) begin
+    for (int b = 0; b < RefNumBanks; b++) begin
       int count;
       pack_bank(b, land);
       count = bank_rows[b].size();
@@ -538,25 +538,25 @@ class ud_model;
 
   // Table writes through the load port: rows, tree entries, then leaf words
   function void axi_writes(ref longint unsigned addr[$], ref longint unsigned data[$]);
-    for (int b = 0; b < 8; b++)
+    for (int b = 0; b < RefNumBanks; b++)
     foreach (bank_rows[b][r]) begin
-      for (int l = 0; l < 32; l++)
+      for (int l = 0; l < RefNumLanes; l++)
       if (bank_rows[b][r].lane[l][63]) begin
         addr.push_back(ud_load_addr(RefLoadStaging, l));
         data.push_back(bank_rows[b][r].lane[l]);
       end
-      addr.push_back(ud_load_addr(RefLoadRowCommit, 32 * b + bank_rows[b][r].index));
+      addr.push_back(ud_load_addr(RefLoadRowCommit, RefNumRows * b + bank_rows[b][r].index));
       data.push_back(bank_rows[b][r].header());
     end
     foreach (trees[i]) begin
-      addr.push_back(ud_load_addr(RefLoadTreeTable, 16 * trees[i].bank() + trees[i].tree_slot()));
+      addr.push_back(ud_load_addr(RefLoadTreeTable, RefNumSlots * trees[i].bank() + trees[i].tree_slot()));
       data.push_back(trees[i].table_word());
     end
     foreach (trees[i])
     for (int w = 0; w < trees[i].words(); w++) begin
       addr.push_back(
           ud_load_addr(
-          RefLoadLeaf, 512 * (2 * trees[i].bank() + trees[i].sub_bank()) + trees[i].leaf_base + w));
+          RefLoadLeaf, RefNumLeafWords * (2 * trees[i].bank() + trees[i].sub_bank()) + trees[i].leaf_base + w));
       data.push_back(64'(16'(trees[i].leaf[w])));
     end
   endfunction
@@ -575,11 +575,11 @@ class ud_model;
     data.push_back(32'(fire_min_score) & 32'hFF_FFFF);
     addr.push_back(ud_desc_reg(tenant, slot, RefDescFireMinMargin));
     data.push_back(32'(fire_min_margin) & 32'hFFFF);
-    for (int b = 0; b < 8; b++) begin
+    for (int b = 0; b < RefNumBanks; b++) begin
       addr.push_back(ud_desc_reg(tenant, slot, RefDescRows + 32'(4 * b)));
       data.push_back(32'(row_first[b] & 'h1F) | (32'(row_count[b] & 'h3F) << 8));
     end
-    for (int b = 0; b < 8; b++) begin
+    for (int b = 0; b < RefNumBanks; b++) begin
       addr.push_back(ud_desc_reg(tenant, slot, RefDescTrees + 32'(4 * b)));
       data.push_back(32'(tree_mask[b]));
     end

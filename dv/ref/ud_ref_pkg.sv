@@ -68,7 +68,17 @@ package ud_ref_pkg;
   localparam longint unsigned RefLoadTreeTable = 64'h10000;
   localparam longint unsigned RefLoadLeaf = 64'h20000;
 
-  // Block sizes
+  // Block sizes, with the layout size in its own build
+`ifdef UD_LAYOUT
+  localparam int RefNumTenants = 2;
+  localparam int RefNumTypes = 4;
+  localparam int RefNumFields = 4;
+  localparam int RefNumBanks = 2;
+  localparam int RefNumRows = 4;
+  localparam int RefNumLanes = 4;
+  localparam int RefNumSlots = 4;
+  localparam int RefNumLeafWords = 64;
+`else
   localparam int RefNumTenants = 8;
   localparam int RefNumTypes = 16;
   localparam int RefNumFields = 32;
@@ -77,6 +87,8 @@ package ud_ref_pkg;
   localparam int RefNumLanes = 32;
   localparam int RefNumSlots = 16;
   localparam int RefNumLeafWords = 512;
+`endif
+  localparam int RefSlotW = $clog2(RefNumSlots);
   localparam int RefMaxDepth = 6;
   localparam int RefMaxClasses = 8;
   localparam int RefScoreMax = 8388607;

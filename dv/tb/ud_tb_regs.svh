@@ -46,9 +46,12 @@ localparam int unsigned DescTypeMask = 32'h00;
 localparam longint unsigned LoadLeaf = 64'h20000;
 
 // Sizes
-localparam int NumTenants = 8;
-localparam int NumTypes = 16;
-localparam int NumFields = 32;
-localparam int NumBanks = 8;
+localparam int NumTenants = ud_pkg::NumTenants;
+localparam int NumTypes = ud_pkg::NumTypes;
+localparam int NumFields = ud_pkg::NumFields;
+localparam int NumBanks = ud_pkg::NumBanks;
+localparam int NumRows = ud_pkg::NumRows;
+localparam int NumSlots = ud_pkg::NumSlots;
+localparam int LeafWords = ud_pkg::LeafWords;
 localparam int ScoreMax = 8388607;
 localparam int ScoreMin = -8388608;

@@ -75,7 +75,7 @@ class ud_tb_tests;
 
   // Full partition and every wheel slot for one tenant
   task setup_single(int tenant, ud_field_table table_);
-    env.setup_tenant(tenant, 0, 31, 0, 15, 0, 511);
+    env.setup_tenant(tenant, 0, NumRows - 1, 0, NumSlots - 1, 0, LeafWords - 1);
     env.write_field_table(table_);
     env.enable_tenant(tenant, 1'b1);
   endtask
@@ -165,7 +165,9 @@ class ud_tb_tests;
     ud_tree tree;
     bytes_t messages[$];
     int unsigned values[$] = '{999, 1000, 1001, 0, 65535, 500, 2000, 1000};
-    int t = 2;
+    int t = 2 % NumTenants;
+    int msg_type = 5 % NumTypes;
+    int other_type = 4 % NumTypes;
 
     budget(60000);
     bring_up();
@@ -173,10 +175,10 @@ class ud_tb_tests;
     env.expect_reg(RegVersion, 32'h0001_0000, "VERSION");
 
     // Build a big-endian 16-bit field and the model
-    table_.set_field(5, 0, 4, 2, 1'b0, 1'b1);
+    table_.set_field(msg_type, 0, 4, 2, 1'b0, 1'b1);
     setup_single(t, table_);
     model = new(t, 0);
-    model.type_mask = 1 << 5;
+    model.type_mask = 1 << msg_type;
     model.nout = 2;
     model.base[1] = 30;
     model.fire_classes = 1;
@@ -188,15 +190,15 @@ class ud_tb_tests;
     tree.set_leaf(3, -50);
     tree = model.add_tree(1, 0, 1);
     tree.set_leaf(1, 20);
-    void'(model.layout(table_, 0, 31, 0, 511));
+    void'(model.layout(table_, 0, NumRows - 1, 0, LeafWords - 1));
     install(model, table_);
 
     // Send subscribed and unsubscribed messages
     foreach (values[i]) begin
-      bytes_t message = env.make_message(int'(rng.range(8, 20)), 5);
+      bytes_t message = env.make_message(int'(rng.range(8, 20)), msg_type);
       env.put_field(message, 4, 2, 1'b1, values[i]);
       messages.push_back(message);
-      if (i % 3 == 1) messages.push_back(env.make_message(12, 4));
+      if (i % 3 == 1) messages.push_back(env.make_message(12, other_type));
     end
     env.log.info($sformatf("sending %0d messages", messages.size()));
     env.send_messages(messages, 64);
