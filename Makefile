@@ -41,11 +41,11 @@ ONNX_FILE := $(BUILD)/onnx_check.txt
 
 MUTANT_TIMEOUT ?= 900
 
-.PHONY: help lint test elab coverage formal onnx-check onnx-run mutants mutants-draw mutants-add venv synth clean
+.PHONY: help lint test elab coverage formal onnx-check onnx-run mutants mutants-draw mutants-add venv synth pnr gates clean
 
 help:
 	@echo "Targets, run from the repository root (output under BUILD=$(BUILD)):"
-	@echo "  make lint          Verilator -Wall and slang on the shipped and reduced builds"
+	@echo "  make lint          Verilator -Wall and slang on the shipped, reduced and layout builds"
 	@echo "  make test          unit, model and top-level tests, then the onnxruntime check"
 	@echo "  make elab          Yosys (read_slang) elaboration: latches, loops, undriven and multiple drivers"
 	@echo "  make coverage      top-level tests with line coverage; 90% of RTL lines and branches"
@@ -56,6 +56,8 @@ help:
 	@echo "  make mutants-add COUNT=n  append n newly drawn rows to the table"
 	@echo "  make venv          Python environment with onnx and onnxruntime in $(VENV)"
 	@echo "  make synth         Yosys to ASAP7, repair, OpenSTA: every unit at full size (one bank of ud_cmp), then the reduced top"
+	@echo "  make pnr           OpenROAD flow on each unit at the layout size (UD_LAYOUT), then the report check"
+	@echo "  make gates         smoke test on the layout-size netlist, and its reset from X in Icarus"
 	@echo "  make clean         remove $(BUILD)"
 	@echo "Expected test fragments: $(FRAGMENTS_EXPECTED)"
 	@echo "Known failing tests: $(KNOWN_ISSUES)"
@@ -136,6 +138,31 @@ synth:
 	done; \
 	bash syn/synth.sh ud_top $(BUILD)/synth/ud_top_reduced "-D UD_REDUCED" || failed=1; \
 	exit $$failed
+
+# Layout of every unit at the layout size in the stock OpenROAD flow, outside
+# CI. The whole top at that size is past what routes here, so the units are
+# laid out one by one, the largest first, PNR_JOBS at a time.
+PNR_DIR ?= $(BUILD)/pnr
+PNR_JOBS ?= 2
+PNR_CORES ?= 4
+PNR_UNITS ?= ud_sched ud_score ud_leafvec ud_egress ud_regs ud_cmp ud_ingress ud_decide
+
+pnr:
+	@bash syn/pnr.sh $(PNR_DIR) $(PNR_JOBS) $$(( $(PNR_CORES) / $(PNR_JOBS) )) $(PNR_UNITS)
+
+# Gate-level checks on the flow's synthesized netlist, outside CI. Synthesis
+# runs in its own folder, so that it never rewrites the files of a running layout.
+GATES_DIR ?= $(BUILD)/gates
+GATES_NETLIST := $(GATES_DIR)/flow/results/asap7/ud_top_layout/base/1_2_yosys.v
+
+gates:
+	@test -n "$${FLOW_HOME:-}" || { echo "gates: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(GATES_DIR)/flow
+	@echo "gates: synthesizing in the flow, log in $(GATES_DIR)/flow/synth.log"
+	@cd $(GATES_DIR)/flow && $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) NUM_CORES=$(PNR_CORES) synth >synth.log 2>&1 || \
+	  { tail -30 synth.log; echo "gates: synthesis FAILED, see $(GATES_DIR)/flow/synth.log"; exit 1; }
+	@bash syn/gates.sh $(GATES_NETLIST) $(GATES_DIR) 2
 
 clean:
 	rm -rf $(BUILD)

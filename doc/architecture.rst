@@ -56,7 +56,9 @@ Units
 Every structure that crosses a unit boundary is declared in ``ud_pkg``
 and passed as a type parameter of the receiving module. The one
 configuration struct, ``ud_pkg::UdCfg``, sets every count. Defining
-``UD_REDUCED`` selects the reduced size used for layout.
+``UD_REDUCED`` selects the reduced size that is synthesized and timed as
+a whole. Defining ``UD_LAYOUT`` selects the smaller size that is laid
+out unit by unit and simulated at gate level.
 
 Unit contracts
 --------------

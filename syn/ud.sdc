@@ -18,7 +18,7 @@ if {[llength $clock_port] == 0} {
 # Create clock
 create_clock -name clk -period $clk_period $clock_port
 
-# Constrain inputs
+# Constrain inputs, the reset included
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock clk -max $input_max $data_inputs
 set_input_delay -clock clk -min $input_min $data_inputs
@@ -27,6 +27,11 @@ set_input_delay -clock clk -min $input_min $data_inputs
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
-# Cut the asynchronous reset, because its release is synchronized upstream and
-# it reaches every flop unbuffered until the reset tree is built after placement.
-set_false_path -from $reset_port
+# The reset is asserted asynchronously and released in step with clk, because
+# its release is synchronized upstream. In the layout flow (UD_RESET_TREE set
+# by config.mk) the release is timed like any input, by the recovery and removal
+# checks of every flop, through the reset tree that repair_design builds after
+# placement. Synthesis runs have no reset tree, so there the path is cut.
+if {![info exists ::env(UD_RESET_TREE)] || !$::env(UD_RESET_TREE)} {
+  set_false_path -from $reset_port
+}
