@@ -45,3 +45,6 @@ export MACRO_PLACE_HALO = 2 2
 
 # Write the per-corner slack and routing figures that pnr_check.py reads
 export POST_FINAL_REPORT_TCL = $(UD_SYN_DIR)/pnr_report.tcl
+
+# Use the platform power grid with finer M5 straps over the macros
+export PDN_TCL = $(UD_SYN_DIR)/pdn.tcl
