@@ -32,11 +32,13 @@ else
 fi
 
 # Run the smoke test in Verilator, with flop models in place of the PDK's
-# sequential cells, whose UDP tables Verilator does not read
+# sequential cells, whose UDP tables Verilator does not read. Every file is
+# read at 1 ps, because the cell models' 1 ns timescale would otherwise carry
+# over to the testbench files that follow them.
 echo "gates: building the smoke test on the netlist in Verilator"
 model=$out/smoke/Vud_tb_top
 if verilator --binary --timing --assert -j "$jobs" --output-groups 0 --output-split-cfuncs 1000 \
-  --timescale 1ps/1ps --x-initial unique --x-assign unique --top-module ud_tb_top \
+  --timescale-override 1ps/1ps --x-initial unique --x-assign unique --top-module ud_tb_top \
   -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
   +define+UD_LAYOUT rtl/ud_pkg.sv "$netlist" dv/gates/fake*.v dv/gates/asap7_flops.v \
