@@ -141,9 +141,10 @@ synth:
 
 # Layout of every unit at the layout size in the stock OpenROAD flow, outside
 # CI. The whole top at that size is past what routes here, so the units are
-# laid out one by one, the largest first, PNR_JOBS at a time.
+# laid out one by one, the largest first. Run one flow at a time, because the
+# detailed router of one unit peaks near 8 GB.
 PNR_DIR ?= $(BUILD)/pnr
-PNR_JOBS ?= 2
+PNR_JOBS ?= 1
 PNR_CORES ?= 4
 PNR_UNITS ?= ud_sched ud_score ud_leafvec ud_egress ud_regs ud_cmp ud_ingress ud_decide
 
