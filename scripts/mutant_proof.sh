@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Prove one egress mutant equivalent to the design with a SymbiYosys miter at the reduced size
+# Prove one egress mutant equivalent to the design with a SymbiYosys miter
 # Usage: mutant_proof.sh ID OUT_FOLDER [extra read_slang options]
+# MUTANT_SIZE=full proves the shipped size, otherwise the reduced size is used
 set -euo pipefail
 id=$1
 out=$2
@@ -10,6 +11,17 @@ mkdir -p "$out"
 work=$(cd "$out" && pwd)/m$id
 mkdir -p "$work"
 export TMPDIR=/tmp TERM=${TERM:-xterm}
+
+# Pick the size
+case ${MUTANT_SIZE:-reduced} in
+  reduced) size_define="-D UD_REDUCED" ;;
+  full) size_define="" ;;
+  *)
+    echo "mutant $id: FAILED, unknown MUTANT_SIZE ${MUTANT_SIZE}"
+    exit 1
+    ;;
+esac
+echo "mutant $id: size ${MUTANT_SIZE:-reduced}"
 
 # Write the mutated copy under its own module name
 python3 - "$repo" "$id" "$work/ud_egress_mut.sv" <<'PY'
@@ -40,7 +52,7 @@ multiclock off
 [engines]
 smtbmc boolector
 [script]
-read_slang -D SYNTHESIS -D UD_REDUCED $* --top ud_egress_miter \\
+read_slang -D SYNTHESIS $size_define $* --top ud_egress_miter \\
   $repo/rtl/ud_pkg.sv $repo/rtl/common/ud_lowest_one.sv $repo/rtl/egress/ud_egress_cancel.sv \\
   $repo/rtl/egress/ud_egress.sv $work/ud_egress_mut.sv $repo/formal/mutants/ud_egress_miter.sv
 prep -top ud_egress_miter

@@ -2,3 +2,6 @@
 dv/tb/ud_tb_if.sv
 dv/tb/ud_tb_pkg.sv
 dv/tb/ud_tb_top.sv
+dv/sva/ud_sched_bank_sva.sv
+dv/sva/ud_sched_queue_sva.sv
+dv/sva/ud_cmp_bank_sva.sv

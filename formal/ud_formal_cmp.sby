@@ -1,0 +1,19 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D UD_REDUCED ud_pkg.sv ud_ram_sp.sv ud_cmp_mux.sv ud_cmp_leaf_mask.sv ud_cmp_lane.sv ud_cmp_bank.sv ud_formal_cmp.sv --top ud_formal_cmp
+prep -top ud_formal_cmp
+
+[files]
+../rtl/ud_pkg.sv
+../rtl/common/ud_ram_sp.sv
+../rtl/cmp/ud_cmp_mux.sv
+../rtl/cmp/ud_cmp_leaf_mask.sv
+../rtl/cmp/ud_cmp_lane.sv
+../rtl/cmp/ud_cmp_bank.sv
+ud_formal_cmp.sv

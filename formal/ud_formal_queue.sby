@@ -1,0 +1,16 @@
+[options]
+mode prove
+depth 1
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D UD_REDUCED ud_pkg.sv ud_ram_1r1w.sv ud_sched_queue.sv ud_formal_queue.sv --top ud_formal_queue
+prep -top ud_formal_queue
+
+[files]
+../rtl/ud_pkg.sv
+../rtl/common/ud_ram_1r1w.sv
+../rtl/sched/ud_sched_queue.sv
+ud_formal_queue.sv
