@@ -3,10 +3,10 @@ mode prove
 depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -D UD_REDUCED ud_pkg.sv ud_ram_1r1w.sv ud_sched_queue.sv ud_formal_queue.sv --top ud_formal_queue
+read_slang -D UD_LAYOUT ud_pkg.sv ud_ram_1r1w.sv ud_sched_queue.sv ud_formal_queue.sv -G Order=0 --top ud_formal_queue
 prep -top ud_formal_queue
 
 [files]

@@ -78,6 +78,11 @@ module ud_formal_queue
     return next_seq_q - seq;
   endfunction
 
+  // Stop at a queue deeper than the layout size, where the induction step does not finish
+  if (QueueDepth > 8) begin : g_size
+    $error("ud_formal_queue: needs the UD_LAYOUT configuration, found a queue of %0d", QueueDepth);
+  end
+
   // Reset for the first cycle only
   always_ff @(posedge clk_i) started_q <= 1'b1;
   assign rst_n = started_q;

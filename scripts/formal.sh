@@ -9,7 +9,7 @@ mkdir -p "$out"
 out=$(cd "$out" && pwd)
 export TMPDIR=/tmp TERM=${TERM:-xterm}
 
-for tool in sby yosys yosys-smtbmc yices-smt2; do
+for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla; do
   if ! command -v "$tool" >/dev/null; then
     echo "formal: FAILED, $tool is not on PATH"
     exit 1
