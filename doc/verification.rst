@@ -273,7 +273,11 @@ Formal proofs
 
 ``make formal`` runs every SymbiYosys job under ``formal/`` and fails
 unless each ends in a pass. Each job wraps one unit in a small harness
-module with its assumptions and properties.
+module with its assumptions and properties. The harnesses state each
+property as an immediate assertion, because the Yosys front end takes no
+other form, and the assertion files under ``dv/sva/`` carry the same
+properties as concurrent assertions. They are bound into the units, so
+the top-level tests and the scheduler bench check them in every run.
 
 .. list-table::
    :header-rows: 1
@@ -300,12 +304,50 @@ module with its assumptions and properties.
        bound), under the egress contract as assumptions
      - k-induction at depth 24, with the harness's counts tied to the
        bitmaps as strengthening invariants
+   * - ``ud_formal_bank``
+     - ``ud_sched_bank``, shipped size (eight tenants, 32-slot wheel)
+     - One grant a cycle, to a tenant whose head row is ready, or
+       prefix-ready with no ready row for a prefix pass. The owner of the
+       current slot with a ready row is granted its full pass, unless it
+       is backlogged and a host claim holds the cycle. Otherwise an owner
+       that is not backlogged gets its prefix pass. A tenant that is not
+       backlogged is granted only in its own slots. Nothing is granted
+       in a claimed cycle while every tenant is backlogged.
+     - Complete proof (abc pdr), with the wheel position counted by the
+       harness from slot 0 after reset
+   * - ``ud_formal_cmp``
+     - ``ud_cmp_bank``, reduced size (two tenants, full widths)
+     - The node RAM reads only rows inside the granted tenant's
+       partition. Every grant merges two cycles later under its tenant,
+       and a row outside the partition merges as a row fault that
+       changes no leaf vector. A host write never takes a granted cycle.
+     - k-induction at depth 4
+   * - ``ud_formal_queue``
+     - ``ud_sched_queue``, layout size (eight entries)
+     - Every reserved entry leaves exactly once, as a pop or as one
+       counted drop. While nothing else is dropped, a full queue drops
+       exactly as many entries as overflow. The parser and tenant
+       contracts are assumptions.
+     - k-induction at depth 1 (bitwuzla), with the harness's live count
+       tied to the entry bits and the arriving entries tied to the open
+       messages as strengthening invariants
 
-The same finder properties are assertions in ``ud_lowest_one`` and the
-top-two properties in ``ud_decide_top2``, so every simulation checks them
-too. The cancel properties are checked in simulation by the scoreboard,
-which requires exactly one cancel per sent record of a bad frame, and by
-the ordering assertions of ``ud_egress_cancel``.
+The rules of the bank arbiter and the partition check are also in the
+units' own assertions. The queue's order, that entries leave in the
+order they were reserved and that an overflow drops the oldest, is
+checked in simulation by ``ud_sched_queue_sva`` only. Its formal form is
+in the same harness (parameter ``Order``), but its induction step did not
+finish within 400 seconds at the layout size.
+
+The job ``formal/failing/ud_formal_claim`` proves progress of a host row
+write on ``ud_cmp_bank`` while every tenant is backlogged. It lies
+outside ``make formal`` because it fails. The specification lets a write
+lose at most 256 cycles to grants once its 64-cycle spacing allows it,
+and the bank loses 257, because its claim is registered and the grant
+of the claim cycle was chosen before the claim was seen. With the bound
+set to 257 (``-G WaitBound=257``) the job passes, and every write is then
+taken within 320 cycles of its request. Leaf writes have no progress
+proof.
 
 Mutation testing
 ----------------
@@ -321,7 +363,9 @@ argument for their equivalence (``dv/mutants/waived.txt``). The two
 waived rows are proved equivalent at the reduced size by
 ``scripts/mutant_proof.sh``, a SymbiYosys k-induction miter of
 ``ud_egress`` with and without the mutated line, which runs outside CI
-because each proof takes about a quarter of an hour. Other
+because each proof takes about a quarter of an hour. With
+``MUTANT_SIZE=full`` the script runs the miter at the shipped size, where
+its induction step did not finish within an hour. Other
 survivors are listed as known issues in ``dv/mutants/survivors.txt`` and
 in the README until a test kills them or a proof shows them equivalent.
 
