@@ -5,3 +5,4 @@ dv/tb/ud_tb_top.sv
 dv/sva/ud_sched_bank_sva.sv
 dv/sva/ud_sched_queue_sva.sv
 dv/sva/ud_cmp_bank_sva.sv
+dv/sva/ud_egress_sva.sv

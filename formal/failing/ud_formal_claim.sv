@@ -15,7 +15,7 @@ module ud_formal_claim
     input ud_row_wr_t                                   row_wr_i
 );
 
-  localparam int unsigned CountW = 10;
+  localparam int unsigned TallyW = 10;
   localparam int unsigned ClaimAfter = 256;
 
   logic                    rst_n;
@@ -28,9 +28,9 @@ module ud_formal_claim
   // Host write waits
   logic                    claim_q;
   logic                    pending;
-  logic       [CountW-1:0] pending_q;
-  logic       [CountW-1:0] since_q;
-  logic       [CountW-1:0] blocked_q;
+  logic       [TallyW-1:0] pending_q;
+  logic       [TallyW-1:0] since_q;
+  logic       [TallyW-1:0] blocked_q;
   ud_row_wr_t              row_wr_q;
 
   // Reset for the first cycle only
@@ -69,7 +69,7 @@ module ud_formal_claim
         blocked_q <= '0;
       end else begin
         pending_q <= pending_q + 1'b1;
-        if (grant_i.valid && since_q >= CountW'(Spacing)) begin
+        if (grant_i.valid && since_q >= TallyW'(Spacing)) begin
           blocked_q <= blocked_q + 1'b1;
         end
       end
@@ -91,19 +91,19 @@ module ud_formal_claim
       assume (!claim_q || !grant_i.valid);
 
       // A host write loses at most 256 cycles to grants, so it is taken within 319 cycles
-      p_blocked : assert (blocked_q <= CountW'(WaitBound));
-      p_write_bound : assert (pending_q <= CountW'(WriteBound));
+      p_blocked : assert (blocked_q <= TallyW'(WaitBound));
+      p_write_bound : assert (pending_q <= TallyW'(WriteBound));
 
       // Inductive strengthening: the harness counts agree with the spacing and wait counters
       p_spacing :
-      assert (u_dut.spacing_q == (since_q >= CountW'(Spacing) ? '0 : 6'(CountW'(Spacing) - since_q)));
+      assert (u_dut.spacing_q == (since_q >= TallyW'(Spacing) ? '0 : 6'(TallyW'(Spacing) - since_q)));
       p_spacing_waits :
-      assert (pending_q - blocked_q <= (since_q < CountW'(Spacing) ? since_q : CountW'(Spacing))
+      assert (pending_q - blocked_q <= (since_q < TallyW'(Spacing) ? since_q : TallyW'(Spacing))
           && pending_q >= blocked_q);
       p_wait :
-      assert (u_dut.claim_q ? blocked_q >= CountW'(ClaimAfter) && pending
-          : blocked_q < CountW'(ClaimAfter) && CountW'(u_dut.wait_q) == blocked_q);
-      p_claim : assert (!(u_dut.claim_q && blocked_q > CountW'(ClaimAfter)) || claim_q);
+      assert (u_dut.claim_q ? blocked_q >= TallyW'(ClaimAfter) && pending
+          : blocked_q < TallyW'(ClaimAfter) && TallyW'(u_dut.wait_q) == blocked_q);
+      p_claim : assert (!(u_dut.claim_q && blocked_q > TallyW'(ClaimAfter)) || claim_q);
       p_idle : assert (pending_q != '0 || blocked_q == '0);
     end
   end
