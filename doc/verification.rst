@@ -331,13 +331,28 @@ the top-level tests and the scheduler bench check them in every run.
      - k-induction at depth 1 (bitwuzla), with the harness's live count
        tied to the entry bits and the arriving entries tied to the open
        messages as strengthening invariants
+   * - ``ud_formal_egress``
+     - ``ud_egress``, reduced size
+     - A tenant's decision records leave in order, each once and only
+       after they arrived. Its cancels leave in ascending order, each
+       for a record already sent. Every record that arrived has been
+       sent, dropped or is still queued. The scheduler's credits, record
+       order and frame order are assumptions, and every record belongs
+       to the open frame.
+     - Bounded proof from reset, depth 12 (bitwuzla)
 
 The rules of the bank arbiter and the partition check are also in the
 units' own assertions. The queue's order, that entries leave in the
 order they were reserved and that an overflow drops the oldest, is
 checked in simulation by ``ud_sched_queue_sva`` only. Its formal form is
 in the same harness (parameter ``Order``), but its induction step did not
-finish within 400 seconds at the layout size.
+finish within 400 seconds at the layout size. The queue job elaborates
+only with the ``UD_LAYOUT`` configuration and stops with an error at a
+deeper queue, where its induction step does not finish either.
+
+The scheduler's contexts have no proof. That a context holds one message
+from bind to release and that decisions and drops leave in per-tenant
+order is checked by the scheduler bench and the top-level scoreboard.
 
 The job ``formal/failing/ud_formal_claim`` proves progress of a host row
 write on ``ud_cmp_bank`` while every tenant is backlogged. It lies

@@ -3,7 +3,7 @@ mode bmc
 depth 12
 
 [engines]
-smtbmc boolector
+smtbmc bitwuzla
 
 [script]
 read_slang -D UD_REDUCED ud_pkg.sv ud_lowest_one.sv ud_egress_cancel.sv ud_egress.sv ud_formal_egress.sv --top ud_formal_egress
