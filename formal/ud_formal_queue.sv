@@ -3,8 +3,7 @@
 module ud_formal_queue
   import ud_pkg::*;
 #(
-    parameter bit Order = 1'b1,
-    parameter bit Count = 1'b1
+    parameter bit Order = 1'b1
 ) (
     input logic                           clk_i,
     input ud_msg_t   [1:0]                lane_i,
@@ -198,30 +197,23 @@ module ud_formal_queue
       end
       assume (!pop_i || (head_valid && !flush_i));
 
-      if (Count) begin
-        // Every reserved entry leaves once, as a pop or as one counted drop
-        p_live : assert (live == (live_now != '0));
-        p_live_bound : assert (live_q >= dropped_now && live_now <= LiveW'(QueueDepth));
+      // Every reserved entry leaves once, as a pop or as one counted drop
+      p_live : assert (live == (live_now != '0));
+      p_live_bound : assert (live_q >= dropped_now && live_now <= LiveW'(QueueDepth));
 
-      end
+      // A full queue drops as many entries as overflow
+      p_overflow_count : assert (!clean_q || LiveW'(drop_overflow) == overflow_q);
 
+      // Entries leave in the order they were reserved, so a pop is newer than every entry that
+      // left before it, overflow drops included, and older than the next start
       if (Order) begin
-        // Entries leave in the order they were reserved, so a pop is newer than every entry that
-        // left before it and older than the next start
         p_pop_order : assert (!pop_i || (age(head_seq) != '0 && age(head_seq) < age(horizon_q)));
-
       end
 
-      if (Count) begin
-        // A full queue drops as many entries as overflow, the oldest ones, which the horizon
-        // then passes so that they never pop
-        p_overflow_count : assert (!clean_q || LiveW'(drop_overflow) == overflow_q);
-
-        // Inductive strengthening: occupancy, ring order and the harness counts agree
-        p_count : assert (int'(live_now) == $countones(u_dut.valid_q & ~u_dut.dropped_q));
-        p_clean :
-        assert (!clean_q || (u_dut.dropped_q == '0 && dropped_now == LiveW'(drop_overflow)));
-      end
+      // Inductive strengthening: occupancy, ring order and the harness counts agree
+      p_count : assert (int'(live_now) == $countones(u_dut.valid_q & ~u_dut.dropped_q));
+      p_clean :
+      assert (!clean_q || (u_dut.dropped_q == '0 && dropped_now == LiveW'(drop_overflow)));
       p_head : assert (u_dut.head_onehot_q == (QueueDepth'(1) << u_dut.head_q));
       p_tail :
       assert (u_dut.tail_q == u_dut.head_q + QueueW'(u_dut.count_q)
