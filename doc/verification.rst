@@ -274,10 +274,12 @@ Formal proofs
 ``make formal`` runs every SymbiYosys job under ``formal/`` and fails
 unless each ends in a pass. Each job wraps one unit in a small harness
 module with its assumptions and properties. The harnesses state each
-property as an immediate assertion, because the Yosys front end takes no
-other form, and the assertion files under ``dv/sva/`` carry the same
-properties as concurrent assertions. They are bound into the units, so
-the top-level tests and the scheduler bench check them in every run.
+property as an immediate assertion for the Yosys front end. The assertion
+files under ``dv/sva/`` carry the same port-level properties as
+concurrent assertions and are bound into ``ud_sched_bank``,
+``ud_sched_queue``, ``ud_cmp_bank`` and ``ud_egress``, so the top-level
+tests and the scheduler bench check them in every run. The RAM read
+check of ``ud_formal_cmp`` is the unit's own ``a_read_in_partition``.
 
 .. list-table::
    :header-rows: 1
