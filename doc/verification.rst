@@ -348,7 +348,7 @@ units' own assertions. The queue's order, that entries leave in the
 order they were reserved and that an overflow drops the oldest, is
 checked in simulation by ``ud_sched_queue_sva`` only. Its formal form is
 in the same harness (parameter ``Order``), but its induction step did not
-finish within 400 seconds at the layout size. The queue job elaborates
+finish within 30 minutes at the layout size. The queue job elaborates
 only with the ``UD_LAYOUT`` configuration and stops with an error at a
 deeper queue, where its induction step does not finish either.
 
