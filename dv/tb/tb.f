@@ -3,3 +3,7 @@ dv/tb/ud_tb_if.sv
 dv/tb/ud_tb_pkg.sv
 dv/tb/ud_tb_top.sv
 -f dv/cover/cover.f
+dv/sva/ud_sched_bank_sva.sv
+dv/sva/ud_sched_queue_sva.sv
+dv/sva/ud_cmp_bank_sva.sv
+dv/sva/ud_egress_sva.sv
