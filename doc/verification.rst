@@ -432,6 +432,14 @@ check of ``ud_formal_cmp`` is the unit's own ``a_read_in_partition``.
        and a row outside the partition merges as a row fault that
        changes no leaf vector. A host write never takes a granted cycle.
      - k-induction at depth 4
+   * - ``ud_formal_claim``
+     - ``ud_cmp_bank``, reduced size (two tenants, full widths)
+     - A host row write loses at most 256 cycles to grants once its
+       64-cycle spacing allows it, and is taken within 319 cycles of its
+       request, while the scheduler grants nothing in the cycle after a
+       claim (every tenant backlogged, as ``ud_formal_bank`` proves)
+     - k-induction at depth 4, with the harness's wait counts tied to
+       the bank's spacing and wait counters as strengthening invariants
    * - ``ud_formal_queue``
      - ``ud_sched_queue``, layout size (eight entries)
      - Every reserved entry leaves exactly once, as a pop or as one
@@ -464,15 +472,16 @@ The scheduler's contexts have no proof. That a context holds one message
 from bind to release and that decisions and drops leave in per-tenant
 order is checked by the scheduler bench and the top-level scoreboard.
 
-The job ``formal/failing/ud_formal_claim`` proves progress of a host row
-write on ``ud_cmp_bank`` while every tenant is backlogged. It lies
-outside ``make formal`` because it fails. The specification lets a write
-lose at most 256 cycles to grants once its 64-cycle spacing allows it,
-and the bank loses 257, because its claim is registered and the grant
-of the claim cycle was chosen before the claim was seen. With the bound
-set to 257 (``-G WaitBound=257``) the job passes, and every write is then
-taken within 320 cycles of its request. Leaf writes have no progress
-proof.
+Host row writes are proved by ``ud_formal_claim`` (see the table). The
+job first failed with the bank losing 257 cycles, one more than the
+specification allows, because the claim register steers the arbiter a
+cycle late. The bank now claims after 255 lost cycles, and the job passes
+with the specification's bound of 256. Its simulation counterpart is the
+bank's own pair of claim assertions and the top-level test
+``host_claim_rows``, which measures the wait at the ports. No concurrent
+assertion counts the lost cycles, because the bound holds only while
+every tenant is backlogged, which a bind file cannot see. Leaf writes
+have no progress proof.
 
 Mutation testing
 ----------------

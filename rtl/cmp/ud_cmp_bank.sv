@@ -26,7 +26,7 @@ module ud_cmp_bank
   localparam int unsigned KeyBytes = KeyW / 8;
   localparam int unsigned WaitW = 8;
   localparam int unsigned SpacingW = 6;
-  localparam logic [WaitW-1:0] WaitLimit = '1;
+  localparam logic [WaitW-1:0] WaitLimit = 8'd254;
   localparam logic [SpacingW-1:0] SpacingCycles = '1;
 
   // Row after the partition check
@@ -140,7 +140,8 @@ module ud_cmp_bank
     end
   end
 
-  // Claim the RAM after 256 cycles lost to grants and hold the claim until the write
+  // Claim the RAM after 255 cycles lost to grants and hold the claim until the write. The claim
+  // register steers the arbiter a cycle late, so the write loses at most 256 cycles in all.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q  <= '0;

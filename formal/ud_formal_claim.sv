@@ -16,7 +16,7 @@ module ud_formal_claim
 );
 
   localparam int unsigned TallyW = 10;
-  localparam int unsigned ClaimAfter = 256;
+  localparam int unsigned ClaimAfter = 255;
 
   logic                    rst_n;
   logic                    started_q = 1'b0;

@@ -10,10 +10,10 @@ read_slang -D UD_REDUCED ud_pkg.sv ud_ram_sp.sv ud_cmp_mux.sv ud_cmp_leaf_mask.s
 prep -top ud_formal_claim
 
 [files]
-../../rtl/ud_pkg.sv
-../../rtl/common/ud_ram_sp.sv
-../../rtl/cmp/ud_cmp_mux.sv
-../../rtl/cmp/ud_cmp_leaf_mask.sv
-../../rtl/cmp/ud_cmp_lane.sv
-../../rtl/cmp/ud_cmp_bank.sv
+../rtl/ud_pkg.sv
+../rtl/common/ud_ram_sp.sv
+../rtl/cmp/ud_cmp_mux.sv
+../rtl/cmp/ud_cmp_leaf_mask.sv
+../rtl/cmp/ud_cmp_lane.sv
+../rtl/cmp/ud_cmp_bank.sv
 ud_formal_claim.sv
