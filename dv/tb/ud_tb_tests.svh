@@ -64,6 +64,8 @@ class ud_tb_tests;
       "dr2_queue_race": test_dr2_queue_race();
       "backlog_timing": test_backlog_timing();
       "reset_ports": test_reset_ports();
+      "review_load_window": test_review_load_window();
+      "review_claim_isolation": test_review_claim_isolation();
       default: env.log.error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1183,4 +1185,5 @@ class ud_tb_tests;
   `include "ud_tb_tests_control.svh"
   `include "ud_tb_tests_errors.svh"
   `include "ud_tb_tests_closure.svh"
+  `include "ud_tb_tests_review.svh"
 endclass
