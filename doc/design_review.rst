@@ -355,7 +355,7 @@ decision, one cycle before ``grant_o`` is valid.
        every other rule that puts tenants that are not backlogged first,
        treat a slot owner as backlogged only while its queue holds an
        entry, and keep the two-context clause for deficit round robin.
-     - None yet
+     - ``review_claim_isolation``
    * - R4-2
      - A tenant owns every slot of bank 0 and has the budget's eight rows
        there. A message of 8 bytes arrives in one beat in cycle *X* and is
@@ -371,7 +371,7 @@ decision, one cycle before ``grant_o`` is valid.
        access, so that a context bound in the cycle of its first grant
        starts with a full window, and add a one-beat message to the budget
        and to the latency test.
-     - None yet
+     - ``review_load_window``
    * - R4-3
      - A tenant's four contexts are busy and its queue holds 16 entries.
        In the cycle in which the oldest entry is bound to a released

@@ -235,6 +235,17 @@ final line with its pass and fail counts.
      - Reset during a frame, a staging burst, an APB access phase and a
        stalled gateway, then a feed beat, AW and W, an APB setup and
        ``dec_tready`` in the first cycle after it
+   * - ``review_load_window``
+     - Top
+     - The latency of one-beat 8-byte messages for the 32-tree model with
+       eight rows in every bank and every wheel slot, with messages 8 to 64
+       cycles apart and at random spacing from 8 cycles (R4-2)
+   * - ``review_claim_isolation``
+     - Top
+     - A tenant in slots 0 to 3 of every eight in bank 0 with two rows there,
+       sending pairs of one-beat messages four cycles apart, alone and then
+       beside seven saturating tenants while 16 row commits to bank 0 are
+       forced at every phase of the pair period (R4-1)
    * - ``onnx-check``
      - Model
      - The reference model's class sums against onnxruntime
