@@ -115,8 +115,8 @@
 
   // Forced host claim beside a tenant inside its share (R4-1)
 
-  // Wheel phase, of eight, at which the first beat of a frame lands. Slot 2 puts the decision of
-  // the first message's cycle + 2 on slot 4.
+  // Wheel phase, of sixteen, at which the first beat of a frame lands. Slot 2 puts the decision
+  // of the first message's cycle + 2 on slot 4.
   localparam int ReviewLandSlot = 2;
   localparam int ReviewPeriod = 16;
 
@@ -140,12 +140,13 @@
     claims_running = 1'b0;
   endtask
 
-  // One run from reset. Every frame starts at the same phase of eight, so that every pair of the
-  // watched tenant meets its slots as in the review case.
+  // One run from reset. Every frame starts at the same phase of sixteen, so that every pair of
+  // the watched tenant meets its slots as in the review case.
   task review_run(int run, ud_field_table table_, ud_model models[NumTenants], int watched,
                   int part[NumTenants][6], bytes_t payloads[$], int spare_type,
                   output ud_tb_rec records[$], output longint unsigned traffic_end,
-                  output longint unsigned pair_cycles[$], output int land_slot);
+                  output longint unsigned pair_cycles[$], output int land_slot,
+                  output int off_phase);
     int listed[$];
     int target;
     bytes_t probe_payload;
@@ -181,12 +182,13 @@
     // Measure the delay from sending to the first beat with a message of no subscriber
     env.feed.wait_idle();
     repeat (64) @(posedge env.vif.clk);
-    while (backlog_slot(env.vif.cycle + 1) % 8 != 0) @(posedge env.vif.clk);
+    while (backlog_slot(env.vif.cycle + 1) % ReviewPeriod != 0) @(posedge env.vif.clk);
     @(negedge env.vif.clk);
     probe_payload = env.make_message(8, spare_type);
     probe = env.send_frame(probe_payload);
     env.feed.wait_idle();
-    target = (ReviewLandSlot - backlog_slot(probe.beat_cycle[0]) % 8 + 8) % 8;
+    target = (ReviewLandSlot - backlog_slot(probe.beat_cycle[0]) % ReviewPeriod + ReviewPeriod) %
+        ReviewPeriod;
 
     // Host writes under the traffic
     claims_running = claim_addr.size() != 0;
@@ -200,7 +202,7 @@
     foreach (payloads[i]) begin
       ud_tb_frame frame;
       env.feed.wait_idle();
-      while (backlog_slot(env.vif.cycle + 1) % 8 != target) @(posedge env.vif.clk);
+      while (backlog_slot(env.vif.cycle + 1) % ReviewPeriod != target) @(posedge env.vif.clk);
       @(negedge env.vif.clk);
       frame = env.send_frame(payloads[i]);
       sent.push_back(frame);
@@ -220,11 +222,14 @@
     foreach (sent[i])
     for (int b = 0; b < sent[i].beat_cycle.size(); b += ReviewPeriod)
     pair_cycles.push_back(sent[i].beat_cycle[b]);
-    land_slot = backlog_slot(sent[0].beat_cycle[0]) % 8;
+    land_slot = backlog_slot(sent[0].beat_cycle[0]) % ReviewPeriod;
+    off_phase = 0;
+    foreach (pair_cycles[i]) if (backlog_slot(pair_cycles[i] + 2) % 8 != 4) off_phase++;
   endtask
 
-  // Seven tenants saturate every bank while the watched tenant sends pairs of one-beat messages
-  // four cycles apart, and row commits to bank 0 are forced at every phase of the pair period
+  // The watched tenant sends pairs of one-beat messages four cycles apart, alone, beside seven
+  // tenants that saturate every bank, and then also while row commits to bank 0 are forced at
+  // every phase of the pair period
   task test_review_claim_isolation();
     ud_field_table table_ = new();
     ud_model models[NumTenants];
@@ -241,11 +246,12 @@
     int write_count = 16;
     int frame_beats = MaxPayload / 8;
     bytes_t payloads[$];
-    ud_tb_rec records[2][$];
-    longint latency_max[2];
-    longint unsigned traffic_end[2];
-    longint unsigned pair_cycles[2][$];
-    int land_slot[2];
+    ud_tb_rec records[3][$];
+    longint latency_max[3];
+    longint unsigned traffic_end[3];
+    longint unsigned pair_cycles[3][$];
+    int land_slot[3];
+    int off_phase[3];
     longint worst_step;
     int misplaced = 0;
     int offsets[int];
@@ -322,33 +328,40 @@
     claim_forced.delete();
     claim_name.delete();
     review_run(1, table_, alone, a, part, payloads, spare_type, records[0], traffic_end[0],
-               pair_cycles[0], land_slot[0]);
+               pair_cycles[0], land_slot[0], off_phase[0]);
     latency_max[0] = env.board.latency_max[a];
 
-    // Run 2: saturating tenants and forced row commits to bank 0 row 31, which no tenant owns
+    // Run 2: saturating tenants, no host writes
+    review_run(2, table_, models, a, part, payloads, spare_type, records[1], traffic_end[1],
+               pair_cycles[1], land_slot[1], off_phase[1]);
+    latency_max[1] = env.board.latency_max[a];
+
+    // Run 3: saturating tenants and forced row commits to bank 0 row 31, which no tenant owns
     for (int k = 0; k < write_count; k++) begin
       claim_addr.push_back(64'h08000 + 64'(8 * 31));
       claim_forced.push_back(1'b1);
       claim_name.push_back($sformatf("row commit %0d, bank 0 row 31", k));
     end
-    review_run(2, table_, models, a, part, payloads, spare_type, records[1], traffic_end[1],
-               pair_cycles[1], land_slot[1]);
-    latency_max[1] = env.board.latency_max[a];
-    claim_check(2, traffic_end[1]);
+    review_run(3, table_, models, a, part, payloads, spare_type, records[2], traffic_end[2],
+               pair_cycles[2], land_slot[2], off_phase[2]);
+    latency_max[2] = env.board.latency_max[a];
+    claim_check(3, traffic_end[2]);
 
-    // Pairs at the phase of the review case in both runs
-    env.log.check(land_slot[0] == ReviewLandSlot && land_slot[1] == ReviewLandSlot, $sformatf(
-                  "testbench: first beats land at phase %0d and %0d of eight, expected %0d",
-                  land_slot[0],
-                  land_slot[1],
-                  ReviewLandSlot
-                  ));
-    env.log.check_equal(pair_cycles[1].size(), pair_cycles[0].size(), "testbench: pairs sent");
-    for (int i = 0; i < pair_cycles[0].size(); i++) begin
-      if (i >= pair_cycles[1].size()) break;
-      if (pair_cycles[1][i] - pair_cycles[1][0] != pair_cycles[0][i] - pair_cycles[0][0])
-        misplaced++;
-      if (backlog_slot(pair_cycles[0][i] + 2) % 8 != 4) misplaced++;
+    // Pairs at the phase of the review case in every run
+    for (int run = 0; run < 3; run++) begin
+      env.log.check(land_slot[run] == ReviewLandSlot, $sformatf(
+                    "testbench: run %0d: first beats land at phase %0d of sixteen, expected %0d",
+                    run + 1,
+                    land_slot[run],
+                    ReviewLandSlot
+                    ));
+      env.log.check_equal(pair_cycles[run].size(), pair_cycles[0].size(), "testbench: pairs sent");
+      for (int i = 0; i < pair_cycles[0].size(); i++) begin
+        if (i >= pair_cycles[run].size()) break;
+        if (pair_cycles[run][i] - pair_cycles[run][0] != pair_cycles[0][i] - pair_cycles[0][0])
+          misplaced++;
+      end
+      misplaced += off_phase[run];
     end
     env.log.check(misplaced == 0, $sformatf(
                   "testbench: %0d pairs off the phase of the review case", misplaced));
@@ -356,8 +369,8 @@
     // Response of every write against the last pair before it
     foreach (claim_end[k]) begin
       int offset = -1;
-      for (int i = 0; i < pair_cycles[1].size(); i++)
-        if (pair_cycles[1][i] <= claim_end[k]) offset = int'(claim_end[k] - pair_cycles[1][i]);
+      for (int i = 0; i < pair_cycles[2].size(); i++)
+        if (pair_cycles[2][i] <= claim_end[k]) offset = int'(claim_end[k] - pair_cycles[2][i]);
       if (offset >= 0) offsets[offset % ReviewPeriod] = 1;
       env.log.info($sformatf("row commit %0d: B %0d cycles after the first message of a pair", k,
                              offset));
@@ -368,21 +381,25 @@
                   "testbench: the writes meet only %0d phases of the pair period", offsets.num()));
 
     // The watched tenant against its run alone
-    void'(compare_runs(a, 2, records[0], records[1], worst_step));
-    env.log.info($sformatf(
-                 "run 2: worst latency of tenant %0d is %0d cycles, %0d alone (limits %0d and alone + 2)",
-                 a,
-                 latency_max[1],
-                 latency_max[0],
-                 LatencyTarget
-                 ));
-    env.log.check(latency_max[1] <= latency_max[0] + 2, $sformatf(
-                  "run 2: worst latency of tenant %0d is %0d cycles, more than two above %0d alone",
-                  a,
-                  latency_max[1],
-                  latency_max[0]
-                  ));
-    for (int run = 0; run < 2; run++)
+    for (int run = 1; run < 3; run++) begin
+      void'(compare_runs(a, run + 1, records[0], records[run], worst_step));
+      env.log.info($sformatf(
+                   "run %0d: worst latency of tenant %0d is %0d cycles, %0d alone (limits %0d and alone + 2)",
+                   run + 1,
+                   a,
+                   latency_max[run],
+                   latency_max[0],
+                   LatencyTarget
+                   ));
+      env.log.check(latency_max[run] <= latency_max[0] + 2, $sformatf(
+                    "run %0d: worst latency of tenant %0d is %0d cycles, more than two above %0d alone",
+                    run + 1,
+                    a,
+                    latency_max[run],
+                    latency_max[0]
+                    ));
+    end
+    for (int run = 0; run < 3; run++)
       env.log.check(latency_max[run] <= LatencyTarget, $sformatf(
                     "run %0d: worst latency of tenant %0d is %0d cycles, above the specification's %0d",
                     run + 1,
