@@ -243,9 +243,9 @@ final line with its pass and fail counts.
    * - ``review_claim_isolation``
      - Top
      - A tenant in slots 0 to 3 of every eight in bank 0 with two rows there,
-       sending pairs of one-beat messages four cycles apart, alone and then
-       beside seven saturating tenants while 16 row commits to bank 0 are
-       forced at every phase of the pair period (R4-1)
+       sending pairs of one-beat messages four cycles apart, alone, beside
+       seven saturating tenants, and beside them while 16 row commits to
+       bank 0 are forced at every phase of the pair period (R4-1)
    * - ``onnx-check``
      - Model
      - The reference model's class sums against onnxruntime
@@ -451,3 +451,7 @@ The cover points above are not yet instrumented as cover properties.
 No stimulus found so far keeps a leaf sub-bank busy for 256 cycles, so
 ``host_claim_leaves`` does not reach the forced leaf claim and is listed
 as a known issue. That claim is checked by assertions only.
+``review_load_window`` measures 25 cycles for one-beat messages 8 and 9
+cycles apart, and ``review_claim_isolation`` measures 4 cycles above the
+run alone once row commits are forced, so both are listed as known issues
+until the scheduler changes of R4-1 and R4-2 are made.
