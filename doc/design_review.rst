@@ -364,7 +364,7 @@ decision, one cycle before ``grant_o`` is valid.
        keep the two-context clause for deficit round robin. It was not made
        because it changes the host claim bound and needs the isolation and
        host claim tests rerun.
-     - None yet
+     - ``review_claim_isolation`` (top level, fails)
    * - R4-2
      - A tenant owns every slot of bank 0 and has the budget's eight rows
        there. A message of 8 bytes arrives in one beat in cycle *X* and is
@@ -399,7 +399,8 @@ decision, one cycle before ``grant_o`` is valid.
        in the unit ``line_rate`` run on seed 3115, so it was not kept. A
        fix also needs the latency and throughput tests rerun, and a
        one-beat case added to the latency test.
-     - ``bubble_one_beat``, ``bubble_one_beat_pairs`` (unit, both fail)
+     - ``review_load_window`` (top level, fails), ``bubble_one_beat`` and
+       ``bubble_one_beat_pairs`` (unit, both fail)
    * - R4-3
      - A tenant's four contexts are busy and its queue holds 16 entries.
        In the cycle in which the oldest entry is bound to a released

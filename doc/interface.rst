@@ -618,6 +618,13 @@ that has waited 256 cycles takes the next cycle that the memory would
 spend on a backlogged tenant. A write never takes a cycle that a tenant
 that is not backlogged needs.
 
+The 256 cycles are counted from the first cycle in which the one-in-64
+spacing allows the write, and only cycles that the memory spends on
+tenants count. A row write that follows another row write to the same
+bank therefore waits up to 63 cycles for the spacing and then loses at
+most 256 cycles to grants, so while every tenant is backlogged it is
+taken within 319 cycles of its request.
+
 Other shared stages
 ~~~~~~~~~~~~~~~~~~~
 

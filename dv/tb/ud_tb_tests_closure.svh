@@ -2,9 +2,11 @@
 
   // Forced host write claims
 
-  // A host write waits at most 256 cycles and then takes the next cycle that its memory spends
-  // on a backlogged tenant. Taking the beat and returning B have no stated delay, so they are
-  // allowed ClaimSlack cycles on top.
+  // A host write waits up to 63 cycles for its memory's one-in-64 spacing, then loses at most 256
+  // cycles to grants and takes the next cycle that its memory spends on a backlogged tenant.
+  // Taking the beat and returning B have no stated delay, so they are allowed ClaimSlack cycles on
+  // top.
+  localparam int ClaimSpacing = 63;
   localparam int ClaimWait = 256;
   localparam int ClaimSlack = 16;
   localparam int ClaimTimeout = 4000;
@@ -176,11 +178,12 @@
     foreach (claim_wait[i]) begin
       if (i >= claim_addr.size()) break;
       env.log.check(
-          claim_wait[i] >= 0 && claim_wait[i] <= ClaimWait + ClaimSlack, $sformatf(
-          "run %0d: %s took %0d cycles, above the bound of %0d + %0d",
+          claim_wait[i] >= 0 && claim_wait[i] <= ClaimSpacing + ClaimWait + ClaimSlack, $sformatf(
+          "run %0d: %s took %0d cycles, above the bound of %0d + %0d + %0d",
           run,
           claim_name[i],
           claim_wait[i],
+          ClaimSpacing,
           ClaimWait,
           ClaimSlack
           ));
