@@ -253,9 +253,12 @@ final line with its pass and fail counts.
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench with Verilator line and
-user coverage, runs the tests named by ``COV_TESTS`` in the Makefile and
-merges their data with ``verilator_coverage``.
+The top-level model is built with Verilator line and user coverage, so
+``make test`` leaves a coverage data file beside each test's log.
+``make coverage`` takes the data of the tests named by ``COV_TESTS`` in
+the Makefile from that run, runs only those it does not find (or whose
+data is older than the model), and merges the data with
+``verilator_coverage``.
 ``scripts/coverage_report.py`` then judges the merged data, which is kept
 with the report in ``build/coverage``. The run fails in any of these
 cases:
@@ -517,11 +520,15 @@ in the README until a test kills them or a proof shows them equivalent.
 Still to be written
 -------------------
 
-The cover points above are not yet instrumented as cover properties.
 No stimulus found so far keeps a leaf sub-bank busy for 256 cycles, so
 ``host_claim_leaves`` does not reach the forced leaf claim and is listed
-as a known issue. That claim is checked by assertions only.
-``review_load_window`` measures 25 cycles for one-beat messages 8 and 9
-cycles apart, and ``review_claim_isolation`` measures 4 cycles above the
-run alone once row commits are forced, so both are listed as known issues
-until the scheduler changes of R4-1 and R4-2 are made.
+as a known issue. That claim is checked by assertions only, and leaf
+writes have no progress proof. ``review_load_window`` measures 25 cycles
+for one-beat messages 8 and 9 cycles apart, so it is listed as a known
+issue until the scheduler change proposed for R4-2 is made, together
+with the unit cases ``bubble_one_beat`` and ``bubble_one_beat_pairs``.
+``review_claim_isolation`` measured 4 cycles above the run alone once row
+commits were forced. Since the bank claims its RAM a cycle earlier, its
+writes no longer land at the phases of the R4-1 case, and the test stops
+on that check. It stays listed until its writes are retimed and R4-1 is
+fixed.
