@@ -263,7 +263,8 @@ specification only.
        cycle in which backlog is sampled were not defined.
      - Specification gap
      - The specification defines alone, saturating tenants and wrapping
-       windows. The cycle in which backlog is sampled is not written down.
+       windows. The cycle in which backlog is sampled is given in the
+       specification's section on backlog timing.
      - ``isolation_load``, ``isolation_seven``, ``backlog_timing`` (the
        sampling cycle)
    * - R3-10
