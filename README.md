@@ -57,17 +57,21 @@ installs the Python packages into a virtual environment in the build
 folder.
 
 ```
-make lint      # Verilator -Wall and slang on the full and reduced builds
+make lint      # Verilator -Wall and slang on the full, reduced and layout builds
 make test      # unit and top-level tests, and the onnxruntime check
 make elab      # Yosys reads the design and checks latches, loops and drivers
 make coverage  # top-level tests with line coverage, 90% of RTL lines and branches
 make formal    # SymbiYosys proofs under formal/
 make mutants   # planted one-line faults against their catching tests
 make synth     # Yosys and OpenSTA at ASAP7, unit by unit, then the reduced top
+make pnr       # OpenROAD flow on each unit at the layout size, then the report check
+make gates     # smoke test and reset from X on the layout-size netlist
 ```
 
 The test command is `make test`. CI (`.ci/run`) runs lint, test, elab,
-coverage, formal and mutants. `make synth` runs outside CI.
+coverage, formal and mutants. `make synth`, `make pnr` and `make gates`
+run outside CI, and need the OpenROAD flow scripts in `$FLOW_HOME`,
+OpenROAD and Icarus Verilog.
 
 ## Measured results
 
@@ -144,8 +148,66 @@ Since then the scheduler's queue and context loads shrank a tenant from
 
 Every figure comes from `syn/synth.sh`, which `make synth` calls for each
 top. Rows marked "without repair" were run before the repair step was
-added and have not been repeated. `syn/config.mk` sets up the stock
-OpenROAD flow at the reduced size. Layout has not been run.
+added and have not been repeated.
+
+## Layout
+
+`make pnr` runs the stock OpenROAD flow from `syn/config.mk` and
+`syn/ud.sdc`. The top is far past the 40,000 cells that route here, even
+at the layout size, so each unit is laid out on its own at the layout
+size (`UD_LAYOUT`, selected with `UD_UNIT`). The layout size keeps every
+width and has two banks of four rows of four lanes, four tree slots, two
+tenants with two contexts and an eight-entry queue each, four message
+types of four fields, eight classes, 64 leaf words and four output
+records. At that size the flow's synthesis maps the whole top to 98,028
+cells (`make gates`), which is why it is not laid out whole.
+
+Every unit is constrained alike: one clock of 2.56 ns, setup at the slow
+corner (WC), hold at the fast corner (BC), and input and output delays of
+5% (minimum) and 30% (maximum) of the period on every port. The reset is
+asserted asynchronously and released in step with the clock, because its
+release is synchronized upstream. In the flow its release is timed like
+any input, by the recovery and removal checks of every flop, once the
+resizer has built the reset tree after placement. The synthesis runs of
+`syn/synth.sh` have no reset tree, so they cut the reset path.
+
+After the flow, `syn/pnr_check.py` prints each unit's figures from the
+flow's reports and fails on a missing report or figure, an unrouted net,
+a router DRC violation, or a negative slack or TNS at either corner.
+
+No unit had finished the first `make pnr` run when this was written.
+Its figures so far, from the flow's stage reports of `ud_sched`, the
+largest unit:
+
+| Stage | Figure |
+|---|---|
+| Synthesis | 20,035 cells, 16 fakeregfile macros |
+| Placement | 26,141 cells with buffers and tap cells, worst setup slack +213 ps (WC) |
+| Clock tree | worst setup slack +250 ps |
+| Global routing | no overflow, worst setup slack +222 ps, one hold violation |
+| Detailed routing | 7,743 violations after the first pass, 1,464 after the second |
+
+The detailed router of this unit peaked near 9 GB with two threads, so
+`make pnr` runs one flow at a time. `ud_score` was stopped in detailed
+routing for that reason, and the other units have not been laid out.
+`HOLD_SLACK_MARGIN` was added after the hold violation above and applies
+to the units laid out after `ud_sched`.
+
+`make gates` synthesizes the top at the layout size in the flow and
+checks its netlist twice. The smoke test runs in Verilator with the
+PDK's combinational cell models. Its flip-flops use the plain models in
+`dv/gates`, because Verilator does not read the PDK's UDP tables. The
+reset check (`dv/gates/ud_gates_reset.v`) runs in Icarus with the PDK's
+RVT cell models, starts with every flop and RAM word unknown and the
+data inputs unknown, and requires every valid, ready, APB and AXI
+response and `irq` to be known from the first clock edge in reset to 64
+cycles after it. The fakeram and fakeregfile macros use the models in
+`dv/gates` in both runs.
+
+`make gates` passed on the 98,028-cell netlist. The smoke test matched
+its 8 records in the same cycles as the RTL run, and the reset check
+found every control output known in each checked cycle. With the reset
+held high instead, the same check fails in every cycle.
 
 ## Known issues
 
@@ -164,7 +226,13 @@ or a weakness found by a test, a probe or by reading the design.
   at full size.
 - The whole eight-bank `ud_cmp` has not been synthesized and timed; one
   bank has. The design is near two million cells at full size, far past
-  what the flow lays out here, and `make pnr` does not exist yet.
+  what the flow lays out here.
+- `make pnr` has not yet passed for any unit. The first run of
+  `ud_sched` was still in detailed routing, and the flow's global-route
+  report showed one hold violation, which routing may leave in place.
+- The top is laid out unit by unit at the layout size, so the paths
+  between units are checked only against the port budgets of the SDC,
+  not as placed and routed paths.
 - `ud_sched_rows` reads a 32-to-1 mux of 32-bit row masks per port and
   bank, which dominates the scheduler's cell count; sharing one table
   read per bank was not done.
