@@ -175,23 +175,15 @@ After the flow, `syn/pnr_check.py` prints each unit's figures from the
 flow's reports and fails on a missing report or figure, an unrouted net,
 a router DRC violation, or a negative slack or TNS at either corner.
 
-No unit had finished the first `make pnr` run when this was written.
-Its figures so far, from the flow's stage reports of `ud_sched`, the
-largest unit:
+`ud_sched`, the largest unit, passed every check of `make pnr`:
 
-| Stage | Figure |
-|---|---|
-| Synthesis | 20,035 cells, 16 fakeregfile macros |
-| Placement | 26,141 cells with buffers and tap cells, worst setup slack +213 ps (WC) |
-| Clock tree | worst setup slack +250 ps |
-| Global routing | no overflow, worst setup slack +222 ps, one hold violation |
-| Detailed routing | 7,743 violations after the first pass, 1,464 after the second |
+| Unit | Cells | Cell area (µm²) | Macros | Utilization | WC setup (ps) | BC hold (ps) | WC hold (ps) | Route DRC | Unrouted nets | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `ud_sched` | 26,141 | 3,196 | 16 (1,634 µm²) | 39.2% | +233.5 | +5.0 | +58.1 | 0 | 0 | 128 min of steps, 2 threads | 8.75 GiB |
 
-The detailed router of this unit peaked near 9 GB with two threads, so
-`make pnr` runs one flow at a time. `ud_score` was stopped in detailed
-routing for that reason, and the other units have not been laid out.
-`HOLD_SLACK_MARGIN` was added after the hold violation above and applies
-to the units laid out after `ud_sched`.
+The run time is the sum of the flow's steps on a busy machine, and the
+peak memory is that of the detailed router, so `make pnr` runs one flow
+at a time. The other units have not been laid out yet.
 
 `make gates` synthesizes the top at the layout size in the flow and
 checks its netlist twice. The smoke test runs in Verilator with the
@@ -227,9 +219,9 @@ or a weakness found by a test, a probe or by reading the design.
 - The whole eight-bank `ud_cmp` has not been synthesized and timed; one
   bank has. The design is near two million cells at full size, far past
   what the flow lays out here.
-- `make pnr` has not yet passed for any unit. The first run of
-  `ud_sched` was still in detailed routing, and the flow's global-route
-  report showed one hold violation, which routing may leave in place.
+- `make pnr` has passed for `ud_sched` only. The other seven units have
+  not been laid out. Hold at the fast corner met by 5 ps in `ud_sched`,
+  laid out before `HOLD_SLACK_MARGIN` was set.
 - The top is laid out unit by unit at the layout size, so the paths
   between units are checked only against the port budgets of the SDC,
   not as placed and routed paths.
