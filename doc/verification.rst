@@ -503,7 +503,10 @@ Mutation testing
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy
 of the tree, builds it and runs the row's catching test. Only a failing
 test counts as a kill. A build error or a wall-clock time-out never does,
-while the testbench's cycle watchdog does. The 30 rows were drawn once by
+while the testbench's cycle watchdog does. Each catching test first runs
+on the unmodified tree and must pass there, except for cases listed in
+``dv/known_issues.txt``. A failure of such a case alone is no kill,
+because it fails without the mutant too. The 30 rows were drawn once by
 ``make mutants-draw``, half of them on control lines, and later draws only
 add rows. A unit's rows run once that unit's own tests pass
 (``dv/mutants/enabled.txt``). Up to two survivors may be waived with the

@@ -16,6 +16,7 @@ import time
 CLOSING = re.compile(r"^\s*(?:[\w.\-/]+:\s+)?(\d+) passed, (\d+) failed")
 RUNTIME_ERROR = re.compile(r"^\[\d+\] %(Error|Fatal)|Verilog \$(stop|fatal)")
 BUILD_ERROR = re.compile(r"^%Error|error:|Error \d+$", re.MULTILINE)
+FAILED_CASE = re.compile(r"^\s*test (\w+): FAIL|^\s*(\w+) seed \d+ FAILED")
 MAX_WAIVED = 2
 print_lock = threading.Lock()
 
@@ -67,7 +68,16 @@ def run_step(tree, command, timeout, log_path, mode):
     return status, time.monotonic() - start
 
 
-def run_test(tree, test, limits, log_path):
+def failed_cases(lines):
+    names = set()
+    for line in lines:
+        match = FAILED_CASE.match(line)
+        if match:
+            names.add(match.group(1) or match.group(2))
+    return names
+
+
+def run_test(tree, test, limits, log_path, allowed=frozenset()):
     # Build the top-level model on its own first, so that its time is not taken from the test
     words = shlex.split(test)
     target, variables = words[0], words[1:]
@@ -96,6 +106,10 @@ def run_test(tree, test, limits, log_path):
     failed_checks = sum(int(match.group(2)) for line in lines if (match := CLOSING.match(line)))
     ran = any(CLOSING.match(line) for line in lines)
     runtime_error = any(RUNTIME_ERROR.search(line) for line in lines)
+    # A failure of a case listed as a known issue, which also fails unmutated, is not a kill
+    cases = failed_cases(lines)
+    if failed_checks and not runtime_error and cases and cases <= allowed and status != 0:
+        return "survived", build_time, test_time
     if failed_checks or runtime_error:
         return "killed", build_time, test_time
     if status == 0 and ran:
@@ -148,6 +162,7 @@ def main():
     parser.add_argument("--enabled", default="dv/mutants/enabled.txt")
     parser.add_argument("--waived", default="dv/mutants/waived.txt")
     parser.add_argument("--survivors", default="dv/mutants/survivors.txt")
+    parser.add_argument("--known", default="dv/known_issues.txt")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=6)
     parser.add_argument("--timeout", type=float, default=900,
@@ -171,6 +186,7 @@ def main():
     enabled = read_reasons(os.path.join(root, args.enabled), "unit")
     waived = read_reasons(os.path.join(root, args.waived), "waiver")
     survivors = read_reasons(os.path.join(root, args.survivors), "survivor")
+    known_issues = read_reasons(os.path.join(root, args.known), "known issue")
     if len(waived) > MAX_WAIVED:
         say(f"mutants: FAILED, {len(waived)} waived survivors, at most {MAX_WAIVED} are allowed")
         return 1
@@ -221,11 +237,16 @@ def main():
         say(f"mutants: baseline {test} on the unmutated copy")
         # Give each top-level set its own log folder, because the sets run at once in one tree
         variant = f"{test} LOG_DIR=build/logs-{name}" if test.startswith("test-top") else test
-        outcome, build_time, test_time = run_test(base, variant, first_limits,
-                                                  os.path.join(build, f"base-{name}.log"))
+        log_path = os.path.join(build, f"base-{name}.log")
+        outcome, build_time, test_time = run_test(base, variant, first_limits, log_path,
+                                                  frozenset(known_issues))
+        with open(log_path, errors="replace") as log:
+            expected = failed_cases(log.read().split("\n"))
+        if expected:
+            say(f"mutants: baseline {test} fails only known issues: {', '.join(sorted(expected))}")
         say(f"mutants: baseline {test}: {outcome}, build {build_time:.0f} s, "
             f"test {test_time:.0f} s")
-        return test, name, outcome, test_time
+        return test, name, outcome, test_time, frozenset(expected)
 
     # Build the top-level model once before the baselines that share it
     if any(test.startswith("test-top") for test in tests):
@@ -239,13 +260,15 @@ def main():
             return 1
         say(f"mutants: built the unmutated top-level model in {build_time:.0f} s")
     baseline = {}
+    baseline_known = {}
     failed_baselines = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, name, outcome, test_time in pool.map(run_baseline, tests):
+        for test, name, outcome, test_time, expected in pool.map(run_baseline, tests):
             if outcome != "survived":
                 say(f"mutants: FAILED, {test} does not pass unmutated, log {build}/base-{name}.log")
                 failed_baselines.append(test)
             baseline[test] = test_time
+            baseline_known[test] = expected
     if failed_baselines:
         return 1
 
@@ -266,7 +289,8 @@ def main():
             test_limit = min(args.timeout, max(600.0, 4.0 * baseline[row["test"]]))
         limits = {"build": args.build_timeout, "test": test_limit}
         outcome, build_time, test_time = run_test(tree, row["test"], limits,
-                                                  os.path.join(build, f"m{row['id']}.log"))
+                                                  os.path.join(build, f"m{row['id']}.log"),
+                                                  baseline_known[row["test"]])
         if outcome in ("killed", "survived"):
             shutil.rmtree(tree, ignore_errors=True)
         return row, outcome, note, build_time, test_time
