@@ -52,22 +52,39 @@ through `sw/include/ud_regs.h`.
 ## Building and testing
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
-yices, Python 3 with onnx and onnxruntime, and GNU make. `.ci/run`
-installs the Python packages into a virtual environment in the build
-folder.
+yices and bitwuzla, Python 3 with onnx and onnxruntime, and GNU make.
+`.ci/run` installs the Debian and Python packages it uses (ccache, and a
+virtual environment with onnx and onnxruntime in the build folder).
+`make synth`, `make pnr` and `make gates` also need the OpenROAD flow
+scripts in `$FLOW_HOME` with the ASAP7 platform, OpenSTA and Icarus
+Verilog.
 
 ```
-make lint      # Verilator -Wall and slang on the full and reduced builds
+make lint      # Verilator -Wall and slang on the full, reduced and layout builds
 make test      # unit and top-level tests, and the onnxruntime check
 make elab      # Yosys reads the design and checks latches, loops and drivers
-make coverage  # top-level tests with line coverage, 90% of RTL lines and branches
+make coverage  # lines, branches and cover points of the top-level tests
 make formal    # SymbiYosys proofs under formal/
 make mutants   # planted one-line faults against their catching tests
 make synth     # Yosys and OpenSTA at ASAP7, every unit and the whole top at full size
+make pnr       # OpenROAD flow, unit by unit at the layout size (UD_LAYOUT)
+make gates     # layout-size netlist: smoke test, and reset from X in Icarus
 ```
 
 The test command is `make test`. CI (`.ci/run`) runs lint, test, elab,
-coverage, formal and mutants. `make synth` runs outside CI.
+coverage, formal and mutants, and prints the time of each. The
+top-level tests run once, on a model built with line and user coverage,
+and `make coverage` reads their data instead of running them again.
+Mutant copies share one ccache with the main build. `make synth`,
+`make pnr` and `make gates` run outside CI.
+
+## Release status
+
+This build is not release 1.0. Every feature is in and no data
+corruption or hang is known, but three release conditions are not met:
+the whole top misses 2.56 ns at full size, two test cases miss the
+latency target by one cycle, and the layout has not completed every
+unit. Each is listed under known issues.
 
 ## Measured results
 
@@ -78,9 +95,11 @@ test that `make test` runs on seed 1.
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
 | Latency, 32-tree model, eight rows in one bank waiting on the last beat | 24 cycles | 23 cycles (640 records) | `latency` |
+| Latency, 32-tree model, one-beat messages 8 or 9 cycles apart | 24 cycles | 25 cycles (missed, known issue) | `review_load_window` |
 | Isolation, alone and beside seven saturating tenants and a table load | alone + 2, records identical | 23 and 23 cycles, 716 records identical | `isolation_seven` |
 | Isolation, alone and beside six saturating tenants, a bursting tenant and a table load | alone + 2, records identical | 23 and 24 cycles, 635 records identical | `isolation_load` |
 | Isolation with the saturating tenants' frames closing bad (644 cancels) | alone + 2, records identical | 23, 23 and 23 cycles | `dr7_isolation_bad_frame` |
+| Isolation beside forced host row writes under saturation | alone + 2, records identical | 22 and 22 cycles, 280 records identical, writes answered 258 to 260 cycles after their W beat | `host_claim_rows` |
 | Throughput, one tenant with 64 full rows, back-to-back 64-byte messages | zero drops | zero drops, 600 records | `throughput` |
 | Throughput, eight tenants with 256-node models | zero drops | zero drops, 9,600 records | `throughput_eight` |
 | Throughput, four tenants with 512-node models | zero drops | zero drops, 4,800 records | `throughput_four` |
@@ -91,16 +110,17 @@ test that `make test` runs on seed 1.
 | One tenant, random 32-tree model, random messages at line rate | every record matches | 2,122 records matched | `random_line_rate` |
 | Reference model against onnxruntime | exact sums | 2,142 vectors equal | `onnx-check` |
 
-The last `make test`, in a clean-clone run of `.ci/run`, ended with
-`536 passed, 0 failed`: the 40 top-level tests, the unit and model
-suites, and 2,142 vectors of the onnxruntime check.
+@@CI@@
 
-`make coverage` measured 98.1% of RTL lines (2,123 of 2,164) and 97.8% of
-branches (1,295 of 1,324) over 17 top-level tests, as Verilator counts
-them. `make formal` proves the exit-leaf finder, the top-two network and
-the cancel drain (see the test plan). `make mutants` kills 28 of the 30
-planted faults in `dv/mutants/mutants.tsv`. The other two are waived and
-proved equivalent at the reduced size.
+`make coverage` measured 98.9% of RTL lines (2,134 of 2,157) and 98.6% of
+branches (1,300 of 1,319) as Verilator counts them, and every one of the
+44 cover properties of the test plan's cover points was hit, with no
+waiver. `make formal` runs @@FORMAL@@ SymbiYosys jobs (see the test plan).
+`make mutants` runs the 30 planted faults of `dv/mutants/mutants.tsv`.
+Two of them are waived and proved equivalent at the reduced size only,
+because the full-size miters did not finish in an hour each.
+
+## Synthesis
 
 Synthesis uses Yosys with `read_slang` to ASAP7 RVT cells, OpenROAD
 `repair_design` for slew and capacitance, and OpenSTA at the slow corner
@@ -116,10 +136,10 @@ eight tenants only in the constant tenant field of the score tag, so bank
 0 and tenant 0 stand for all eight.
 
 The whole top is timed by linking the repaired unit netlists under
-`ud_top` in OpenSTA, with the top's own port delays. It is the only run
-that times the paths between units. The top's own logic (one gate) is
-not repaired, because OpenROAD cannot link the units as black boxes. The
-top is timed one corner a run to save memory.
+`ud_top` in OpenSTA, with the top's own port delays, one corner a run to
+save memory. It is the only run that times the paths between units. The
+top's own logic is not repaired, because OpenROAD cannot link the units
+as black boxes.
 
 OpenSTA makes one tag per input delay, and its search slows down with the
 square of the number of constrained inputs (`ud_cmp` has 28,909).
@@ -127,101 +147,186 @@ square of the number of constrained inputs (`ud_cmp` has 28,909).
 port that carries the input delay. Inputs are ideal drivers and there is
 no wire load, so each load keeps its arrival and slew. On
 `ud_sched_tenant` this gives the same worst slacks as timing the inputs in
-groups of 1,000 (-80.6 ps setup, +30.8 ps hold), in 2 instead of 16
-minutes.
+groups of 1,000, in 2 instead of 16 minutes.
 
-| Top | Size | Cells | Setup slack (ps, WC) | Hold slack (ps, BC) | Peak memory | Run time | Target |
-|---|---|---|---|---|---|---|---|
-| `ud_ingress` | full | 74,821 | +621.7 | +40.2 | 0.55 GiB | 17 min | `make synth` |
-| `ud_sched` | full, eight tenants linked | 621,507 | -335.4 | +19.1 | 3.27 GiB | 35 min | `make synth` |
-| `ud_sched_tenant` | one of eight | 70,765 | -80.6 | +30.8 | 0.61 GiB | 5 min | `make synth` |
-| `ud_cmp` | full, eight banks linked | 943,915 | +606.8 | +30.8 | 4.05 GiB | 35 min | `make synth` |
-| `ud_cmp_bank` | one of eight | 117,989 | +589.7 | +30.8 | 0.80 GiB | 7 min | `make synth` |
-| `ud_leafvec` | full | 222,759 | +987.7 | +36.0 | 1.39 GiB | 41 min | `make synth` |
-| `ud_score` | full | 89,856 | +296.4 | +41.1 | 0.58 GiB | 13 min | `make synth` |
-| `ud_decide` | full | 5,075 | +412.6 | +49.6 | 0.27 GiB | 2 min | `make synth` |
-| `ud_egress` | full | 94,338 | +137.9 | +36.5 | 0.59 GiB | 18 min | `make synth` |
-| `ud_regs` | full | 126,045 | +770.9 | +37.3 | 0.80 GiB | 10 min | `make synth` |
-| `ud_top` | full, eight units linked | 2,178,317 | -730.8 | +19.1 | 7.13 GiB | 28 min | `make synth` |
+| Top | Size | Cells | Setup slack (ps, WC) | Hold slack (ps, BC) | Peak memory | Target |
+|---|---|---|---|---|---|---|
+| `ud_ingress` | full | 74,821 | +621.7 | +40.2 | 0.56 GiB | `make synth` |
+| `ud_sched` | full, eight tenants linked | 594,090 | -336.2 | +19.1 | 3.26 GiB | `make synth` |
+| `ud_sched_tenant` | one of eight | 67,310 | +91.0 | +35.4 | 0.61 GiB | `make synth` |
+| `ud_cmp` | full, eight banks linked | 944,611 | +612.3 | +30.8 | 4.59 GiB | `make synth` |
+| `ud_cmp_bank` | one of eight | 118,076 | +595.2 | +30.8 | 0.80 GiB | `make synth` |
+| `ud_leafvec` | full | 222,759 | +987.7 | +36.0 | 1.39 GiB | `make synth` |
+| `ud_score` | full | 89,856 | +296.4 | +41.1 | 0.58 GiB | `make synth` |
+| `ud_decide` | full | 5,075 | +412.6 | +49.6 | 0.27 GiB | `make synth` |
+| `ud_egress` | full | 94,338 | +137.9 | +36.5 | 0.59 GiB | `make synth` |
+| `ud_regs` | full | 126,045 | +770.9 | +37.3 | 0.87 GiB | `make synth` |
+| `ud_top` | full, eight units linked | 2,151,596 | -667.5 | +19.1 | 6.95 GiB | `make synth` |
 
 Cells are leaf instances after repair, RAM macros included, as OpenSTA
-counts them. `make synth` runs the bank and the tenant first, then the
-units, SYNTH_JOBS at a time (one by default), and the top last. The
-figures come from runs of `syn/synth.sh` made in that order with the
-arguments that `make synth` gives it, while seven other jobs shared the
-eight cores, which lengthened the run times.
+counts them. The figures come from runs of `syn/synth.sh` with the
+arguments and in the order that `make synth` gives it (the bank and the
+tenant, then the units, then the top), each on the RTL of this build.
 
-The largest submodules, in generic Yosys gates before mapping (the
-`submodules.txt` report that `syn/synth.sh` writes), measured before this
-build's scheduler changes:
+The largest parts of each unit, in generic Yosys gates before mapping
+(the `submodules_summary.txt` report that `syn/synth.sh` writes). A scheduler tenant now reads each bank's row table once for
+both of its row windows, where it read it once per window, which took
+its row windows from 25,504 to 14,304 gates.
 
 | Unit | Gates | Largest parts |
 |---|---|---|
-| `ud_cmp` (eight banks) | 749,947 | field muxes 293,632, bank logic 186,740, vector muxes 138,240, leaf masks 67,328, lanes 59,904 |
-| `ud_sched` | 627,157 | tenants 236,312, row windows 191,632, queues 150,416, bank arbiters 19,000 |
+| `ud_cmp` (eight banks) | 749,943 | lanes with their field muxes 353,536, bank logic 186,728, vector muxes 138,240, leaf masks 67,328 |
+| `ud_sched`, before the row-table change | 747,661 | eight tenants 707,480 (each 88,435: row windows 25,504, queue 10,710), bank arbiters 19,288, row tables 10,212 |
+| `ud_sched`, this build | 720,197 | eight tenants 680,016 (each 85,002: row windows 14,304, queue 10,789, issue 9,193), bank arbiters 19,288, row tables 10,212 |
 | `ud_leafvec` | 408,784 | leaf-vector flops and merge 405,856, finders 2,928 |
-| `ud_regs` | 107,664 | commit check 32,888, descriptors 20,720, tenant registers 17,840 |
+| `ud_regs` | 107,661 | eight tenants 83,448, global registers 17,414, load port 5,834 |
 | `ud_ingress` | 71,597 | field extractors 41,280, parser 30,317 |
-| `ud_egress` | 70,141 | queues and arbiter 40,045, cancels 24,040, finders 6,056 |
-| `ud_score` | 69,061 | leaf banks 31,196, control 27,685, sums 10,148 |
-| `ud_decide` | 5,712 | control 2,601, top-two 1,884 |
+| `ud_egress` | 70,173 | queues and arbiter 40,061, cancels and their finders 30,112 |
+| `ud_score` | 69,082 | leaf banks 31,228, control 27,706, sums 10,148 |
+| `ud_decide` | 5,712 | control 2,601, top-two halves 2,074, merge 1,037 |
 
-Since then the scheduler's queue and context loads shrank a tenant from
-88,002 to 75,847 mapped cells.
+Each row comes from the `make synth` runs in the table above, except the
+scheduler's row before the change, which comes from the same script on
+the build before it. In mapped cells the scheduler went from 621,507 to
+594,090.
 
-Every figure comes from `syn/synth.sh`, which `make synth` calls for each
-top. `syn/config.mk` sets up the stock OpenROAD flow at the reduced size.
-Layout has not been run.
+## Layout
+
+`make pnr` runs the stock OpenROAD flow from `syn/config.mk` and
+`syn/ud.sdc`. The top is far past the 40,000 cells that route here, even
+at the layout size, so each unit is laid out on its own at the layout
+size (`UD_LAYOUT`, selected with `UD_UNIT`). The layout size is the same
+microarchitecture from the one configuration struct, with two banks of
+four rows of four lanes, four tree slots, two tenants with two contexts
+and an eight-entry queue each, four message types of four fields, eight
+classes, 64 leaf words and four output records. At that size the flow's
+synthesis maps the whole top to 98,028 cells (`make gates`), which is why
+it is not laid out whole. Smaller tree-slot, class, queue or output
+counts would need width changes in several units, which were not made.
+
+Every unit is constrained alike: one clock of 2.56 ns, setup at the slow
+corner (WC), hold at the fast corner (BC), and input and output delays of
+5% (minimum) and 30% (maximum) of the period on every port. The reset is
+asserted asynchronously and released in step with the clock, because its
+release is synchronized upstream. In the flow its release is timed like
+any input, by the recovery and removal checks of every flop, once the
+resizer has built the reset tree after placement. The synthesis runs of
+`syn/synth.sh` have no reset tree, so they cut the reset path.
+
+After the flow, `syn/pnr_check.py` prints each unit's figures from the
+flow's reports and fails on a missing report or figure, an unrouted net,
+a router DRC violation, or a negative slack or TNS at either corner.
+
+`ud_sched`, the largest unit, passed every check of `make pnr`. It was
+laid out from the scheduler RTL as it stood before this build's timing
+change to the scheduler, and has not been laid out again since.
+
+| Unit | Cells | Cell area (µm²) | Macros | Utilization | WC setup (ps) | BC hold (ps) | WC hold (ps) | Route DRC | Unrouted nets | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `ud_sched` | 26,141 | 3,196 | 16 (1,634 µm²) | 39.2% | +233.5 | +5.0 | +58.1 | 0 | 0 | 128 min of steps, 2 threads | 8.75 GiB |
+
+The run time is the sum of the flow's steps on a busy machine, and the
+peak memory is that of the detailed router, so `make pnr` runs one flow
+at a time. The other seven units have not been laid out.
+
+`make gates` synthesizes the top at the layout size in the flow and
+checks its netlist twice. The smoke test runs in Verilator with the
+PDK's combinational cell models. Its flip-flops use the plain models in
+`dv/gates`, because Verilator does not read the PDK's UDP tables. The
+reset check (`dv/gates/ud_gates_reset.v`) runs in Icarus with the PDK's
+RVT cell models, starts with every flop and RAM word unknown and the
+data inputs unknown, and requires every valid, ready, APB and AXI
+response and `irq` to be known from the first clock edge in reset to 64
+cycles after it. The fakeram and fakeregfile macros use the models in
+`dv/gates` in both runs.
+
+`make gates` passed on the 98,028-cell netlist, built like the
+`ud_sched` layout from the RTL before the scheduler's timing change. The
+smoke test matched its 8 records in the same cycles as the RTL run, and
+the reset check found every control output known in each checked cycle.
+With the reset held high instead, the same check fails in every cycle.
 
 ## Known issues
 
 Each line is a feature not yet built, a target not yet met or measured,
 or a weakness found by a test, a probe or by reading the design.
 
-- Timing: the whole top misses 2.56 ns by 731 ps at WC (`make synth`).
-  Two units have failing endpoints. In `ud_score` 6,146 fail, the worst
-  on paths from scheduler registers through the score request into its
-  job registers. The scheduler's side of such a path takes about
-  2,080 ps, over its 70% share of the period, and the side in `ud_score`
-  about 1,200 ps, inside its share. In `ud_sched` 12,126 fail by up to
-  282 ps, the worst on a path from a register in `ud_regs`.
-- Timing: the scheduler does not meet 2.56 ns on its own either. Timed
-  whole, with eight tenants linked, it misses by 335 ps on a path from the
-  tenant configuration input through tenant 0's readiness and a bank
-  arbiter into a head-row mask register of tenant 2. A tenant timed alone
-  misses by 81 ps from its model-slot input.
+- Timing: the whole top misses 2.56 ns by 667.5 ps at WC (`make synth`).
+  1,381 endpoints in `ud_score` fail, on paths from scheduler registers
+  through the score request (its tag and model slot) and the descriptor
+  mux in `ud_score` into its job registers. The scheduler's side of the
+  path takes about 1,950 ps. 16 endpoints in `ud_sched` fail by up to
+  25.9 ps. Hold is met everywhere (+19.1 ps). No fix of these paths has
+  been tried yet. Registering the score request would add a cycle, and
+  the latency budget has one spare cycle only in the budget's own case.
+- Timing: `ud_sched` timed on its own misses by 336.2 ps under the unit
+  constraints, on a path from an ingress input at its 30% input budget
+  through one tenant's readiness, a bank arbiter and another tenant's
+  head-row window. In the whole top, where the ingress drives that input
+  from registers, the scheduler's own failing endpoints are the 16 above.
+  A tenant timed alone now meets 2.56 ns (+91.0 ps).
 - The unit constraints give 30% of the period to inputs and 30% to
   outputs, so a path with logic on both sides of a unit boundary can take
   up to 140% of the period and still pass both unit runs. Only the top
-  run times such paths.
+  run times such paths, and the layout, which is unit by unit, does not.
 - Nets between units are not repaired. A unit output that drives several
-  units, and the top's own gate, keep the sizing of the unit runs.
+  units, and the top's own logic, keep the sizing of the unit runs.
 - The linked `ud_cmp` and `ud_sched` use the netlists of bank 0 and
   tenant 0 for all eight. The row-write select of bank b compares the
   bank field with b instead of 0, which changes the input polarity of one
-  gate on a path with +590 ps slack. This was read from the source and
-  from the elaborated banks 0 and 5, and has not been timed bank by bank.
-- The design holds 2,178,317 cells at full size, far past what the flow
-  lays out here, and `make pnr` does not exist yet.
-- `ud_sched_rows` reads a 32-to-1 mux of 32-bit row masks per port and
-  bank, which dominates the scheduler's cell count; sharing one table
-  read per bank was not done.
-- A straddling row of a tenant inside its share now takes up to two bank
+  gate on a path with about +590 ps slack. This was read from the source
+  and from the elaborated banks 0 and 5, and has not been timed bank by
+  bank.
+- Layout: `make pnr` has passed for `ud_sched` only, laid out from the
+  scheduler RTL before this build's timing change, with hold at the fast
+  corner met by 5 ps. The other seven units have not been laid out, and
+  `make gates` was last passed on a netlist of that same earlier RTL.
+- A scheduler tenant reads each bank's row table once for both of its row
+  windows. Sharing one read per bank and port across tenants, which would
+  shrink the scheduler further, was not done.
+- Latency: one-beat messages of a 32-tree model with eight rows in every
+  bank, 8 or 9 cycles apart, get their records 25 cycles after their
+  beat, one over the 24-cycle target, although such a tenant fits its
+  share (`review_load_window`, review row R4-2). A message bound while
+  the previous one still holds an operand port loads its row window in the
+  cycle after its bind, because the row table is read once per tenant and
+  bank. The scheduler bench shows the same (`bubble_one_beat`,
+  `bubble_one_beat_pairs`). By reading of the design, a message that
+  starts right after a host row write of any tenant is loaded late in the
+  same way, which can also touch the isolation bound while tables load. A
+  first fix (keeping the first rows prefetched on the free port) caused
+  overflow drops in the bench's line-rate run and was not kept.
+- Isolation: a tenant inside its share counts as backlogged while two of
+  its contexts hold fully arrived messages with rows left, so a forced
+  host row write can take one of its owned slots (review row R4-1). Its
+  test measured 25 cycles against 21 alone before the bank's claim moved a
+  cycle earlier. Since then the test's writes no longer land at the
+  case's phases, and it stops on that check (`review_claim_isolation`).
+- No stimulus found so far keeps a leaf sub-bank busy for 256 cycles, so
+  the forced leaf-write claim is not reached at the top level
+  (`host_claim_leaves`) and leaf writes have no progress proof. The claim
+  is checked by the assertions of `ud_score`.
+- Proofs: the queue's order (entries leave in the order they were
+  reserved, and an overflow drops the oldest) is checked in simulation
+  only, because its induction step did not finish. The egress proof is
+  bounded at depth 12 and covers records of the open frame only. @@CTXPROOF@@
+- The two waived mutants are proved equivalent at the reduced size only
+  (`scripts/mutant_proof.sh`, outside CI). The full-size miters did not
+  finish their induction step within an hour each.
+- A straddling row of a tenant inside its share takes up to two bank
   cycles per message (its prefix pass and a redundant full pass). Both
   count in `ROWS` and `COMPARES`.
-- The test plan's cover points are not instrumented as cover properties,
-  so the coverage run counts lines and branches only.
-- No test makes a host write wait 256 cycles, so the forced node and leaf
-  write claims are checked only by assertions and, for leaf writes, by a
-  probe that is not in the suite.
-- The cycle in which backlog is sampled for a grant is not written in the
-  specification.
 - Commit checks cannot check leaf ranges, because the tree table is not
   read at commit. Leaf addresses are checked at run time only.
 - The scheduler's unit test shows banks idle while a queued message has a
   ready row but no free context, at eight-tenant full load. Such a row
   cannot be granted without a context, and no message is dropped.
-- `ud_sched_tenant.sv` holds 560 lines of logic in 763 lines, near the
-  size limit of the house style.
-- The two waived mutants are proved equivalent at the reduced size only
-  (`scripts/mutant_proof.sh`, outside CI).
+- `ud_sched_tenant.sv` holds 559 lines of logic, near the size limit of
+  the house style.
+- The test `commit_race` never reaches the cover point `cp_commit_race`.
+  The cover is hit by `commit_type_race`, `commit_codes` and
+  `write_guard`. Verilator adds up the hits of every instance of a cover,
+  so the counts of tenant and bank covers are totals.
+- At the layout size, header types 4 to 15 count as malformed, and the
+  reference model's random models still assume the full size, so only
+  the smoke test runs at that size.
