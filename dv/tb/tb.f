@@ -7,3 +7,4 @@ dv/sva/ud_sched_bank_sva.sv
 dv/sva/ud_sched_queue_sva.sv
 dv/sva/ud_cmp_bank_sva.sv
 dv/sva/ud_egress_sva.sv
+dv/sva/ud_cmp_claim_sva.sv
