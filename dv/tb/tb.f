@@ -8,3 +8,4 @@ dv/sva/ud_sched_queue_sva.sv
 dv/sva/ud_cmp_bank_sva.sv
 dv/sva/ud_egress_sva.sv
 dv/sva/ud_cmp_claim_sva.sv
+dv/sva/ud_sched_tenant_sva.sv

@@ -5,7 +5,8 @@ SCHED_DIR := $(BUILD)/sched_tb
 SCHED_SRC := rtl/ud_pkg.sv rtl/common/ud_ram_1r1w.sv $(shell cat rtl/sched/sched.f) \
 	dv/unit/sched/ud_sched_tb_pkg.sv dv/unit/sched/tb_ud_sched.sv \
 	dv/sva/ud_sched_bank_sva.sv \
-	dv/sva/ud_sched_queue_sva.sv
+	dv/sva/ud_sched_queue_sva.sv \
+	dv/sva/ud_sched_tenant_sva.sv
 # Eight copies of the tenant compile faster as one module than inlined
 SCHED_VFLAGS := --binary --timing --timescale 1ns/1ps --assert -j 2 --x-assign unique --x-initial unique \
 	-fno-inline --top-module tb_ud_sched

@@ -1,0 +1,108 @@
+// Tenant context checks
+
+module ud_sched_tenant_sva
+  import ud_pkg::*;
+#(
+    parameter int unsigned Tenant = 0
+) (
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  alloc_valid_i,
+    input logic [       CtxW-1:0]                alloc_ctx_i,
+    input logic                                  admit_i,
+    input logic                                  release_i,
+    input logic [       CtxW-1:0]                release_ctx_i,
+    input logic [       CtxW-1:0]                score_ctx_i,
+    input logic [       SeqW-1:0]                score_seq_i,
+    input logic [NumContexts-1:0]                busy_q,
+    input logic [NumContexts-1:0]                slot_q,
+    input logic [NumContexts-1:0][     SeqW-1:0] seq_q,
+    input logic [NumContexts-1:0][FrameTagW-1:0] frame_tag_q,
+    input logic [NumContexts-1:0][   MsgNoW-1:0] msg_no_q
+);
+
+  logic [NumContexts-1:0] scoring_q;
+  logic                   admitted_any_q;
+  logic [       SeqW-1:0] admitted_seq_q;
+  logic [       SeqW-1:0] seq_step;
+
+  // Track the contexts in scoring and the last admission
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scoring_q      <= '0;
+      admitted_any_q <= 1'b0;
+      admitted_seq_q <= '0;
+    end else begin
+      if (release_i) begin
+        scoring_q[release_ctx_i] <= 1'b0;
+      end
+      if (admit_i) begin
+        scoring_q[score_ctx_i] <= 1'b1;
+        admitted_any_q         <= 1'b1;
+        admitted_seq_q         <= score_seq_i;
+      end
+    end
+  end
+
+  // Sequence numbers wrap, so order them by the sign of the difference
+  assign seq_step = score_seq_i - admitted_seq_q;
+
+  // verilator lint_off SYNCASYNCNET
+  a_bind_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> !busy_q[alloc_ctx_i])
+  else $error("ud_sched_tenant_sva %0d: context %0d bound while busy", Tenant, alloc_ctx_i);
+
+  a_release_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_i |-> busy_q[release_ctx_i])
+  else $error("ud_sched_tenant_sva %0d: context %0d released while free", Tenant, release_ctx_i);
+
+  a_scoring_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (scoring_q & ~busy_q) == '0)
+  else $error("ud_sched_tenant_sva %0d: contexts %b freed while in scoring", Tenant, scoring_q);
+
+  a_admit_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit_i && admitted_any_q |-> seq_step != '0 && !seq_step[SeqW-1])
+  else
+    $error(
+        "ud_sched_tenant_sva %0d: message %0d scored after message %0d",
+        Tenant,
+        score_seq_i,
+        admitted_seq_q
+    );
+
+  for (genvar k = 0; k < NumContexts; k++) begin : g_ctx
+    a_identity :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q[k] |=> !busy_q[k] || ($stable(
+        seq_q[k]
+    ) && $stable(
+        frame_tag_q[k]
+    ) && $stable(
+        msg_no_q[k]
+    ) && $stable(
+        slot_q[k]
+    )))
+    else $error("ud_sched_tenant_sva %0d: context %0d changed its message while busy", Tenant, k);
+  end
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+
+bind ud_sched_tenant ud_sched_tenant_sva #(
+    .Tenant(Tenant)
+) u_sched_tenant_sva (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .alloc_valid_i(alloc_o.valid),
+    .alloc_ctx_i  (alloc_o.ctx),
+    .admit_i      (admit_i),
+    .release_i    (release_i),
+    .release_ctx_i(release_ctx_i),
+    .score_ctx_i  (score_tag_o.ctx),
+    .score_seq_i  (score_tag_o.seq),
+    .busy_q       (busy_q),
+    .slot_q       (slot_q),
+    .seq_q        (seq_q),
+    .frame_tag_q  (frame_tag_q),
+    .msg_no_q     (msg_no_q)
+);
