@@ -396,9 +396,10 @@ module with its assumptions and properties. The harnesses state each
 property as an immediate assertion for the Yosys front end. The assertion
 files under ``dv/sva/`` carry the same port-level properties as
 concurrent assertions and are bound into ``ud_sched_bank``,
-``ud_sched_queue``, ``ud_cmp_bank`` and ``ud_egress``, so the top-level
-tests and the scheduler bench check them in every run. The RAM read
-check of ``ud_formal_cmp`` is the unit's own ``a_read_in_partition``.
+``ud_sched_queue``, ``ud_sched_tenant``, ``ud_cmp_bank`` and
+``ud_egress``, so the top-level tests and the scheduler bench check them
+in every run. The RAM read check of ``ud_formal_cmp`` is the unit's own
+``a_read_in_partition``.
 
 .. list-table::
    :header-rows: 1
@@ -469,6 +470,26 @@ check of ``ud_formal_cmp`` is the unit's own ``a_read_in_partition``.
        order and frame order are assumptions, and every record belongs
        to the open frame.
      - Bounded proof from reset, depth 12 (bitwuzla)
+   * - ``ud_formal_tenant``
+     - ``ud_sched_tenant``, layout size (two contexts, eight-entry queue)
+     - A context is bound only while it is free. A context in scoring
+       stays busy until its release, so it is released only while busy.
+       A busy context keeps its sequence number, frame tag, message
+       number and model slot. The parser contract, grants only to ready
+       banks, issues and merges only for busy contexts, admission only
+       on request and release only of a context in scoring are
+       assumptions, as are models that do not change and a message
+       whose absent fields never landed.
+     - k-induction at depth 3, with the contexts in scoring tied to the
+       admitted bits and the completion flags to the landed fields as
+       strengthening invariants
+   * - ``ud_formal_tenant_order``
+     - ``ud_sched_tenant``, layout size, same harness (parameter
+       ``Order``)
+     - A tenant's messages reach scoring in the order they started, so
+       the admitted sequence numbers increase
+     - Bounded proof from reset, depth 11 (abc bmc3). A second
+       admission is reachable from step 5.
 
 The rules of the bank arbiter and the partition check are also in the
 units' own assertions. The queue's order, that entries leave in the
@@ -479,20 +500,33 @@ finish within 30 minutes at the layout size. The queue job elaborates
 only with the ``UD_LAYOUT`` configuration and stops with an error at a
 deeper queue, where its induction step does not finish either.
 
-The scheduler's contexts have no proof. That a context holds one message
-from bind to release and that decisions and drops leave in per-tenant
-order is checked by the scheduler bench and the top-level scoreboard.
+The tenant's admission order is proved only to depth 11 from reset. The
+next step runs for more than a minute with abc bmc3, and yices and
+bitwuzla stall one or two steps earlier. An induction was not tried,
+because it would need the queue's order invariants, whose own induction
+step does not finish. Drops are not part of the order property, because
+the drop of a younger message can be counted before an older message
+reaches scoring (the bounded job finds such a run four cycles after
+reset when drops are added). The order of records and drops is checked
+by the scheduler bench and the top-level scoreboard.
+``ud_sched_tenant_sva`` carries both tenant jobs' properties into
+simulation and orders sequence numbers by the sign of their 32-bit
+difference, because they wrap.
 
 Host row writes are proved by ``ud_formal_claim`` (see the table). The
 job first failed with the bank losing 257 cycles, one more than the
 specification allows, because the claim register steers the arbiter a
 cycle late. The bank now claims after 255 lost cycles, and the job passes
 with the specification's bound of 256. Its simulation counterpart is the
-bank's own pair of claim assertions and the top-level test
-``host_claim_rows``, which measures the wait at the ports. No concurrent
-assertion counts the lost cycles, because the bound holds only while
-every tenant is backlogged, which a bind file cannot see. Leaf writes
-have no progress proof.
+bank's own pair of claim assertions, the top-level test
+``host_claim_rows``, which measures the wait at the ports, and
+``ud_cmp_claim_sva``. That bind file counts the grants a pending write
+loses once its spacing allows it, as the harness does, and checks that
+the claim register is set exactly when 255 have been lost and the write
+is still pending, and that a claimed write is taken in the first cycle
+without a grant. It does not assert the 256-cycle bound, because the
+bound holds only while every tenant is backlogged, which a bind file
+cannot see. Leaf writes have no progress proof.
 
 Mutation testing
 ----------------
