@@ -385,7 +385,10 @@ is at least ``fire_min_margin``.
 
 Every subscribed message yields exactly one decision record or one counted
 drop. A tenant's records leave in the order of its messages' sequence
-numbers. Records of different tenants may interleave in any order.
+numbers. Records of different tenants may interleave in any order. A drop
+is counted in the cycle the message is dropped, which can come before the
+record of an older message of the same tenant leaves, so the order
+between a tenant's drop counts and its records is free.
 
 Decision records
 ~~~~~~~~~~~~~~~~
