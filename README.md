@@ -115,7 +115,7 @@ test that `make test` runs on seed 1.
 `make coverage` measured 98.9% of RTL lines (2,134 of 2,157) and 98.6% of
 branches (1,300 of 1,319) as Verilator counts them, and every one of the
 44 cover properties of the test plan's cover points was hit, with no
-waiver. `make formal` runs @@FORMAL@@ SymbiYosys jobs (see the test plan).
+waiver. `make formal` runs 10 SymbiYosys jobs, every one passing (see the test plan).
 `make mutants` runs the 30 planted faults of `dv/mutants/mutants.tsv`.
 Two of them are waived and proved equivalent at the reduced size only,
 because the full-size miters did not finish in an hour each.
@@ -309,7 +309,13 @@ or a weakness found by a test, a probe or by reading the design.
 - Proofs: the queue's order (entries leave in the order they were
   reserved, and an overflow drops the oldest) is checked in simulation
   only, because its induction step did not finish. The egress proof is
-  bounded at depth 12 and covers records of the open frame only. @@CTXPROOF@@
+  bounded at depth 12 and covers records of the open frame only.
+  The tenant's admission order is proved bounded from reset at depth 11
+  only, and drops are not part of that property.
+- A tenant's drop can be counted before the record of an older message
+  of the same tenant leaves. The specification now states that the order
+  between drop counts and records is free, while the requirements ask for
+  one decision or one counted drop per message in per-tenant order.
 - The two waived mutants are proved equivalent at the reduced size only
   (`scripts/mutant_proof.sh`, outside CI). The full-size miters did not
   finish their induction step within an hour each.
