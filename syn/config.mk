@@ -37,10 +37,6 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Repair hold to a margin, because the estimate before detailed routing is a
-# few ps more optimistic than the routed figure on input ports
-export HOLD_SLACK_MARGIN = 20
-
 # Size the floorplan
 export CORE_UTILIZATION = 35
 export CORE_ASPECT_RATIO = 1
