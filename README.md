@@ -200,7 +200,7 @@ microarchitecture from the one configuration struct, with two banks of
 four rows of four lanes, four tree slots, two tenants with two contexts
 and an eight-entry queue each, four message types of four fields, eight
 classes, 64 leaf words and four output records. At that size the flow's
-synthesis maps the whole top to 98,028 cells (`make gates`), which is why
+synthesis maps the whole top to 98,129 cells (`make gates`), which is why
 it is not laid out whole. Smaller tree-slot, class, queue or output
 counts would need width changes in several units, which were not made.
 
@@ -219,7 +219,11 @@ a router DRC violation, or a negative slack or TNS at either corner.
 
 `ud_sched`, the largest unit, passed every check of `make pnr`. It was
 laid out from the scheduler RTL as it stood before this build's timing
-change to the scheduler, and has not been laid out again since.
+change to the scheduler. A second layout of it, on this build's RTL and
+with a hold margin of 20 ps, stopped in the clock-tree step at the
+resizer's buffer limit after 4,700 hold buffers, on input-to-register
+paths whose 5% minimum input delay is short of the clock tree's latency.
+The margin was then dropped, as in the run that passed.
 
 | Unit | Cells | Cell area (µm²) | Macros | Utilization | WC setup (ps) | BC hold (ps) | WC hold (ps) | Route DRC | Unrouted nets | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -240,11 +244,11 @@ response and `irq` to be known from the first clock edge in reset to 64
 cycles after it. The fakeram and fakeregfile macros use the models in
 `dv/gates` in both runs.
 
-`make gates` passed on the 98,028-cell netlist, built like the
-`ud_sched` layout from the RTL before the scheduler's timing change. The
-smoke test matched its 8 records in the same cycles as the RTL run, and
-the reset check found every control output known in each checked cycle.
-With the reset held high instead, the same check fails in every cycle.
+`make gates` passed on this build's 98,129-cell netlist. The smoke test
+matched its 8 records in the same cycles as the RTL run, and the reset
+check found every control output known in each checked cycle. With the
+reset held high instead, the same check fails in every cycle, which was
+tried on an earlier netlist.
 
 ## Known issues
 
@@ -279,8 +283,9 @@ or a weakness found by a test, a probe or by reading the design.
   bank.
 - Layout: `make pnr` has passed for `ud_sched` only, laid out from the
   scheduler RTL before this build's timing change, with hold at the fast
-  corner met by 5 ps. The other seven units have not been laid out, and
-  `make gates` was last passed on a netlist of that same earlier RTL.
+  corner met by 5 ps. A second layout on this build's RTL, with a 20 ps
+  hold margin, stopped at the clock-tree step's buffer limit. The other
+  seven units have not been laid out.
 - A scheduler tenant reads each bank's row table once for both of its row
   windows. Sharing one read per bank and port across tenants, which would
   shrink the scheduler further, was not done.
