@@ -110,15 +110,27 @@ test that `make test` runs on seed 1.
 | One tenant, random 32-tree model, random messages at line rate | every record matches | 2,122 records matched | `random_line_rate` |
 | Reference model against onnxruntime | exact sums | 2,142 vectors equal | `onnx-check` |
 
-@@CI@@
+The last clean-clone run of `.ci/run` on eight cores, with a layout run
+sharing the machine, took 1,600 s: lint 55 s, test 464 s, elab 88 s,
+coverage 3 s, formal 272 s and mutants 707 s. Its `make test` ended with
+`540 passed, 5 failed`, the five failures being the known issues listed
+below (`host_claim_leaves`, `review_load_window`, `review_claim_isolation`
+and the scheduler bench's `bubble_one_beat` and `bubble_one_beat_pairs`),
+over 47 top-level test runs, the unit and model suites, and 2,142 vectors
+of the onnxruntime check. On two cores the same run is estimated at about
+an hour from the CPU time of its parts, which has not been measured.
 
 `make coverage` measured 98.9% of RTL lines (2,134 of 2,157) and 98.6% of
 branches (1,300 of 1,319) as Verilator counts them, and every one of the
 44 cover properties of the test plan's cover points was hit, with no
 waiver. `make formal` runs 10 SymbiYosys jobs, every one passing (see the test plan).
 `make mutants` runs the 30 planted faults of `dv/mutants/mutants.tsv`.
-Two of them are waived and proved equivalent at the reduced size only,
-because the full-size miters did not finish in an hour each.
+In that run 27 were killed and the two waived rows survived. They are
+proved equivalent at the reduced size only, because the full-size miters
+did not finish in an hour each. The thirtieth row's line had been
+rewritten for the layout size, so the row left the table and a new row
+was drawn by `make mutants-add COUNT=1` (row 36, which `test-regs` kills in a
+run of that row alone).
 
 ## Synthesis
 
