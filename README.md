@@ -81,10 +81,11 @@ Mutant copies share one ccache with the main build. `make synth`,
 ## Release status
 
 This build is not release 1.0. Every feature is in and no data
-corruption or hang is known, but three release conditions are not met:
-the whole top misses 2.56 ns at full size, two test cases miss the
-latency target by one cycle, and the layout has not completed every
-unit. Each is listed under known issues.
+corruption or hang is known, but targets are missed: the whole top misses
+2.56 ns at full size, closely spaced one-beat messages miss the latency
+target by one cycle, a forced host write can take a slot of a tenant
+inside its share, and only one unit has been laid out. Each is listed
+under known issues.
 
 ## Measured results
 
