@@ -100,7 +100,7 @@ test that `make test` runs on seed 1.
 | Isolation, alone and beside seven saturating tenants and a table load | alone + 2, records identical | 23 and 23 cycles, 716 records identical | `isolation_seven` |
 | Isolation, alone and beside six saturating tenants, a bursting tenant and a table load | alone + 2, records identical | 23 and 24 cycles, 635 records identical | `isolation_load` |
 | Isolation with the saturating tenants' frames closing bad (644 cancels) | alone + 2, records identical | 23, 23 and 23 cycles | `dr7_isolation_bad_frame` |
-| Isolation beside forced host row writes under saturation | alone + 2, records identical | 22 and 22 cycles, 280 records identical, writes answered 258 to 260 cycles after their W beat | `host_claim_rows` |
+| Isolation beside forced host row writes under saturation | alone + 2, records identical | 22 and 22 cycles, 280 records identical, row writes answered 258 cycles after their W beat | `host_claim_rows` |
 | Throughput, one tenant with 64 full rows, back-to-back 64-byte messages | zero drops | zero drops, 600 records | `throughput` |
 | Throughput, eight tenants with 256-node models | zero drops | zero drops, 9,600 records | `throughput_eight` |
 | Throughput, four tenants with 512-node models | zero drops | zero drops, 4,800 records | `throughput_four` |
@@ -121,8 +121,8 @@ over 47 top-level test runs, the unit and model suites, and 2,142 vectors
 of the onnxruntime check. On two cores the same run is estimated at about
 an hour from the CPU time of its parts, which has not been measured.
 
-`make coverage` measured 98.9% of RTL lines (2,134 of 2,157) and 98.6% of
-branches (1,300 of 1,319) as Verilator counts them, and every one of the
+`make coverage` measured 98.9% of RTL lines (2,148 of 2,171) and 98.6% of
+branches (1,320 of 1,339) as Verilator counts them, and every one of the
 44 cover properties of the test plan's cover points was hit, with no
 waiver. `make formal` runs 10 SymbiYosys jobs, every one passing (see the test plan).
 `make mutants` runs the 30 planted faults of `dv/mutants/mutants.tsv`.
