@@ -112,8 +112,8 @@ test that `make test` runs on seed 1.
 | Reference model against onnxruntime | exact sums | 2,142 vectors equal | `onnx-check` |
 
 The last clean-clone run of `.ci/run` on eight cores, with a layout run
-sharing the machine, took 1,600 s: lint 55 s, test 464 s, elab 88 s,
-coverage 3 s, formal 272 s and mutants 707 s. Its `make test` ended with
+sharing the machine, took 1,991 s: lint 75 s, test 472 s, elab 81 s,
+coverage 3 s, formal 281 s and mutants 1,064 s. Its `make test` ended with
 `540 passed, 5 failed`, the five failures being the known issues listed
 below (`host_claim_leaves`, `review_load_window`, `review_claim_isolation`
 and the scheduler bench's `bubble_one_beat` and `bubble_one_beat_pairs`),
@@ -126,12 +126,11 @@ branches (1,320 of 1,339) as Verilator counts them, and every one of the
 44 cover properties of the test plan's cover points was hit, with no
 waiver. `make formal` runs 10 SymbiYosys jobs, every one passing (see the test plan).
 `make mutants` runs the 30 planted faults of `dv/mutants/mutants.tsv`.
-In that run 27 were killed and the two waived rows survived. They are
+In that run 28 were killed and the two waived rows survived. They are
 proved equivalent at the reduced size only, because the full-size miters
-did not finish in an hour each. The thirtieth row's line had been
-rewritten for the layout size, so the row left the table and a new row
-was drawn by `make mutants-add COUNT=1` (row 36, which `test-regs` kills in a
-run of that row alone).
+did not finish in an hour each. Row 10's line had been rewritten for the
+layout size, so the row left the table and row 36 was drawn in its place
+by `make mutants-add COUNT=1`.
 
 ## Synthesis
 
