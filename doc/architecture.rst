@@ -147,9 +147,12 @@ whose merge comes back resolved retires the head row in the merge cycle.
 The scheduler keeps, per bank, the compare and merge stages of every
 pass, so that a full pass granted while the prefix pass of its row is in
 flight counts toward completion only when the prefix pass comes back
-unresolved. Each context keeps two counts. Passes in flight gate the
-freeing of a dropped context, so a late redundant merge never reaches a
-reused context. Deciding passes gate scoring.
+unresolved. The row compares behind this are made in the grant cycle,
+between the winner's head row and the stages the prefix passes will have
+reached, and registered with the grant, so that the count of a pass being
+presented comes from registers. Each context keeps two counts. Passes in
+flight gate the freeing of a dropped context, so a late redundant merge
+never reaches a reused context. Deciding passes gate scoring.
 
 The node RAM of a bank is free in every cycle in which its grant is not
 valid. A host row write uses the first such cycle, at most one in 64.
@@ -171,7 +174,11 @@ model's feature mask has landed. ``score_req_o`` is presented
 combinationally from the scheduler's registers in the cycle after the
 last merge. Only the oldest live context of a tenant is offered, and only
 while the tenant has output-queue credit, so records keep message order. The score unit
-takes it at the end of a cycle with ``score_ready_o`` high.
+takes it at the end of a cycle with ``score_ready_o`` high. The request
+carries the tree set of the context's descriptor slot, looked up per tenant
+before the admission pick, and the pick selects the request by AND-OR, so
+that neither unit indexes the descriptors on the path from the pick to the
+score unit's job registers.
 
 ``ud_score`` presents ``exit_req_o[b][h]`` from its registers, only for
 trees whose slot parity is *h*, and

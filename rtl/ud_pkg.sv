@@ -311,11 +311,12 @@ package ud_pkg;
     logic                 void_msg;
   } ud_tag_t;
 
-  // Scoring admission
+  // Scoring admission, with the descriptor's tree set for the score unit
   typedef struct packed {
-    logic    valid;
-    logic    urgent;
-    ud_tag_t tag;
+    logic                              valid;
+    logic                              urgent;
+    ud_tag_t                           tag;
+    logic [NumBanks-1:0][NumSlots-1:0] trees;
   } ud_score_req_t;
 
   // Class sums to the decide unit

@@ -86,6 +86,9 @@ module ud_sched
   logic [NumBanks-1:0] compare_counts_q;
   logic [NumBanks-1:0] merge_counts_q;
   logic [NumBanks-1:0] merged_resolved_q;
+  logic [NumBanks-1:0] behind_compare_q;
+  logic [NumBanks-1:0] behind_merge_q;
+  logic [NumBanks-1:0] behind_merged_q;
   logic [NumBanks-1:0] issue_counts;
   logic [NumBanks-1:0] merge_counts;
   logic [NumBanks-1:0] merge_resolved;
@@ -93,6 +96,7 @@ module ud_sched
   // Admission, faults and counters
   logic [NumTenants-1:0] score_valid;
   ud_tag_t score_tag[NumTenants];
+  logic [NumTenants-1:0][NumBanks-1:0][NumSlots-1:0] score_trees;
   logic [NumTenants-1:0] admit;
   logic [NumTenants-1:0] tenant_fault;
   logic [NumTenants-1:0][15:0] tenant_fault_addr;
@@ -240,16 +244,18 @@ module ud_sched
 
   // Decide which passes count toward completion. A full pass granted while a prefix pass of its
   // row is in flight counts only if that prefix pass comes back unresolved, in which case the
-  // prefix pass stops counting. Every compare here is between registers, to keep the arbiters
-  // off this path.
+  // prefix pass stops counting. The row compares are made in the grant cycle, against the stages
+  // the passes will be in one cycle later, and registered, because the count gates scoring in the
+  // cycle the pass is presented.
   for (genvar b = 0; b < NumBanks; b++) begin : g_passes
-    pass_t issue_pass;
-    logic  behind_compare;
-    logic  behind_merge;
-    logic  behind_merged;
-    logic  merge_open;
-    logic  take_issue;
-    logic  take_compare;
+    pass_t                  issue_pass;
+    logic  [NumTenants-1:0] match_issue;
+    logic  [NumTenants-1:0] match_compare;
+    logic  [NumTenants-1:0] match_merge;
+    logic                   full_grant;
+    logic                   merge_open;
+    logic                   take_issue;
+    logic                   take_compare;
 
     assign issue_pass = '{
             valid: grant_q[b].valid,
@@ -259,16 +265,22 @@ module ud_sched
             prefix: grant_q[b].prefix
         };
 
-    // Find the prefix pass ahead of the full pass being presented
-    assign behind_compare = shadows(compare_q[b], issue_pass);
-    assign behind_merge = shadows(merge_q[b], issue_pass);
-    assign behind_merged = shadows(merged_q[b], issue_pass);
-    assign issue_counts[b] = behind_merged ? !merged_resolved_q[b]
-                                           : !(behind_compare || behind_merge);
+    // Match every tenant's head row to the prefix passes in flight, beside the arbiter
+    for (genvar t = 0; t < NumTenants; t++) begin : g_match
+      assign match_issue[t] = ahead_of(issue_pass, TenantW'(t), issue_ctx[t][b], head_row[t][b]);
+      assign match_compare[t] = ahead_of(
+          compare_q[b], TenantW'(t), issue_ctx[t][b], head_row[t][b]
+      );
+      assign match_merge[t] = ahead_of(merge_q[b], TenantW'(t), issue_ctx[t][b], head_row[t][b]);
+    end
+
+    assign full_grant = bank_grant[b] && !bank_prefix[b];
+    assign issue_counts[b] = behind_merged_q[b] ? !merged_resolved_q[b]
+                                                : !(behind_compare_q[b] || behind_merge_q[b]);
 
     // Hand the count of an unresolved prefix pass to the full pass behind it
     assign merge_open = merge_q[b].prefix && !merge_i[b].resolved;
-    assign take_issue = merge_open && behind_merge;
+    assign take_issue = merge_open && behind_merge_q[b];
     assign take_compare = merge_open && shadows(merge_q[b], compare_q[b]);
     assign merge_counts[b] = merge_counts_q[b] && !(take_issue || take_compare);
     assign merge_resolved[b] = merge_q[b].valid && merge_q[b].prefix && merge_i[b].resolved;
@@ -281,6 +293,9 @@ module ud_sched
         compare_counts_q[b]  <= 1'b0;
         merge_counts_q[b]    <= 1'b0;
         merged_resolved_q[b] <= 1'b0;
+        behind_compare_q[b]  <= 1'b0;
+        behind_merge_q[b]    <= 1'b0;
+        behind_merged_q[b]   <= 1'b0;
       end else begin
         compare_q[b]         <= issue_pass;
         merge_q[b]           <= compare_q[b];
@@ -288,6 +303,9 @@ module ud_sched
         compare_counts_q[b]  <= issue_counts[b] || take_issue;
         merge_counts_q[b]    <= compare_counts_q[b] || take_compare;
         merged_resolved_q[b] <= merge_i[b].resolved;
+        behind_compare_q[b]  <= full_grant && match_issue[bank_tenant[b]];
+        behind_merge_q[b]    <= full_grant && match_compare[bank_tenant[b]];
+        behind_merged_q[b]   <= full_grant && match_merge[bank_tenant[b]];
       end
     end
   end
@@ -300,6 +318,11 @@ module ud_sched
     end
   end
 
+  // Look up each tenant's tree set from its offered context's slot, ahead of the admission pick
+  for (genvar t = 0; t < NumTenants; t++) begin : g_score_trees
+    assign score_trees[t] = desc_i[t][score_tag[t].slot].trees;
+  end
+
   ud_sched_admit #(
       .score_req_t(score_req_t)
   ) u_admit (
@@ -307,6 +330,7 @@ module ud_sched
       .rst_ni      (rst_ni),
       .valid_i     (score_valid),
       .tag_i       (score_tag),
+      .trees_i     (score_trees),
       .backlogged_i(backlogged_o),
       .reserved_i  (reserved),
       .ready_i     (score_ready_i),
@@ -342,6 +366,12 @@ module ud_sched
       end
     end
   end
+
+  function automatic logic ahead_of(pass_t ahead, logic [TenantW-1:0] tenant, logic [CtxW-1:0] ctx,
+                                    logic [RowW-1:0] row);
+    return ahead.valid && ahead.prefix && (ahead.tenant == tenant) && (ahead.ctx == ctx)
+        && (ahead.row == row);
+  endfunction
 
   function automatic logic shadows(pass_t ahead, pass_t behind);
     return ahead.valid && ahead.prefix && behind.valid && !behind.prefix
@@ -387,6 +417,16 @@ module ud_sched
         bank_grant[b] |-> (bank_prefix[b] ? prefix_ready[bank_tenant[b]][b]
                                           : ready[bank_tenant[b]][b]))
     else $error("ud_sched: bank %0d granted a tenant without a ready row", b);
+
+    a_shadow_registered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) behind_compare_q[b] == shadows(
+        compare_q[b], g_passes[b].issue_pass
+    ) && behind_merge_q[b] == shadows(
+        merge_q[b], g_passes[b].issue_pass
+    ) && behind_merged_q[b] == shadows(
+        merged_q[b], g_passes[b].issue_pass
+    ))
+    else $error("ud_sched: registered prefix shadow on bank %0d differs from the stages", b);
 
     a_merge_stage :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

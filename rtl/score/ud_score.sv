@@ -10,8 +10,8 @@ module ud_score
     input  logic                            rst_ni,
     input  score_req_t                      score_req_i,
     output logic                            score_ready_o,
-    // Only the leaf range of a partition and the tree set, outputs and base scores of a
-    // descriptor are read here.
+    // Only the leaf range of a partition and the outputs and base scores of a descriptor are
+    // read here.
     // verilator lint_off UNUSEDSIGNAL
     input  ud_tenant_cfg_t                  tenant_cfg_i   [NumTenants],
     input  ud_desc_t                        desc_i         [NumTenants][          2],
@@ -60,7 +60,7 @@ module ud_score
   logic         [   NumJobs-1:0]                                             request_beats;
 
   // Admission
-  // Only the tree set, outputs and base scores of the descriptor are taken
+  // Only the outputs and base scores of the descriptor are taken
   // verilator lint_off UNUSEDSIGNAL
   ud_desc_t                                                                  request_desc;
   // verilator lint_on UNUSEDSIGNAL
@@ -225,14 +225,15 @@ module ud_score
   assign score_ready_o = |free && (score_req_i.urgent || (32'(backlog_held) < BacklogJobs));
   assign load = score_req_i.valid && score_ready_o;
 
-  // Split the model's trees by sub-bank, slot parity choosing the sub-bank
+  // Split the model's trees by sub-bank, slot parity choosing the sub-bank. The tree set comes
+  // with the request, to keep the descriptor lookup off the path to the job registers.
   assign request_desc = desc_i[score_req_i.tag.tenant][score_req_i.tag.slot];
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       for (int h = 0; h < NumSubBanks; h++) begin
         for (int k = 0; k < SubSlots; k++) begin
-          request_trees[b][h][k] = request_desc.trees[b][NumSubBanks*k+h];
+          request_trees[b][h][k] = score_req_i.trees[b][NumSubBanks*k+h];
         end
       end
     end
@@ -587,6 +588,11 @@ module ud_score
   a_backlog_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(backlog_jobs) <= BacklogJobs)
   else $error("ud_score: backlogged tenants hold every job");
+
+  a_request_trees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      score_req_i.valid |-> score_req_i.trees == request_desc.trees)
+  else $error("ud_score: request tree set differs from its descriptor");
 
   a_load_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> free[load_job])
