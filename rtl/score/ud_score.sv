@@ -75,8 +75,6 @@ module ud_score
   // Sub-bank service
   logic         [  NumBanks-1:0][NumSubBanks-1:0][   NumJobs-1:0]            win;
   logic         [  NumBanks-1:0][NumSubBanks-1:0]                            request_win;
-  logic         [  NumBanks-1:0][NumSubBanks-1:0]                            winner_any;
-  logic         [  NumBanks-1:0][NumSubBanks-1:0]                            reserved;
   logic         [  NumBanks-1:0][NumSubBanks-1:0]                            blocked;
   tree_set_t    [   NumJobs-1:0]                                             taken;
   tree_set_t                                                                 request_taken;
@@ -113,6 +111,9 @@ module ud_score
 
   // Host leaf writes
   logic                                                                      claim;
+  logic                                                                      target_jobs_need;
+  logic                                                                      target_jobs_reserved;
+  logic                                                                      target_request_need;
   logic                                                                      target_any;
   logic                                                                      target_reserved;
   logic                                                                      target_busy_next;
@@ -245,8 +246,7 @@ module ud_score
   // ---------------------------------------------------------------------------
   // Sub-bank service, one tree per sub-bank and cycle
 
-  // A sub-bank is reserved in a cycle in which a tree of an urgent job or of a tenant that is not
-  // backlogged now needs it. Host writes never take such a cycle.
+  // Pick the winner of every sub-bank, a request beating only jobs that are not urgent
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       for (int h = 0; h < NumSubBanks; h++) begin
@@ -256,14 +256,6 @@ module ud_score
           need[j] = job_valid_q[j] && (job_pending_q[j][b][h] != '0);
         end
         request_need = load && (request_trees[b][h] != '0);
-
-        reserved[b][h] = request_need
-            && (score_req_i.urgent || !backlogged_i[score_req_i.tag.tenant]);
-        for (int j = 0; j < NumJobs; j++) begin
-          if (need[j] && (urgent[j] || !backlogged_i[job_tag_q[j].tenant])) begin
-            reserved[b][h] = 1'b1;
-          end
-        end
 
         request_win[b][h] = request_need;
         for (int k = 0; k < NumJobs; k++) begin
@@ -280,8 +272,6 @@ module ud_score
             end
           end
         end
-
-        winner_any[b][h] = request_win[b][h] || (win[b][h] != '0);
       end
     end
   end
@@ -534,9 +524,26 @@ module ud_score
 
   // Hold back the tree that the target sub-bank would serve, so that the write finds its RAM idle
   // two cycles later. Only a cycle that serves backlogged tenants alone is taken, at most one in
-  // 64, and only when the RAM is not already free in the next cycle.
-  assign target_any = winner_any[leaf_wr_i.bank][leaf_wr_i.sub];
-  assign target_reserved = reserved[leaf_wr_i.bank][leaf_wr_i.sub];
+  // 64, and only when the RAM is not already free in the next cycle. The sub-bank is reserved in a
+  // cycle in which a tree of an urgent job or of a tenant that is not backlogged now needs it.
+  // The jobs' part comes from registers, so that the request adds only a few gates.
+  always_comb begin
+    target_jobs_need = 1'b0;
+    target_jobs_reserved = 1'b0;
+    for (int j = 0; j < NumJobs; j++) begin
+      if (job_valid_q[j] && (job_pending_q[j][leaf_wr_i.bank][leaf_wr_i.sub] != '0)) begin
+        target_jobs_need = 1'b1;
+        if (urgent[j] || !backlogged_i[job_tag_q[j].tenant]) begin
+          target_jobs_reserved = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign target_request_need = load && (request_trees[leaf_wr_i.bank][leaf_wr_i.sub] != '0);
+  assign target_any = target_jobs_need || target_request_need;
+  assign target_reserved = target_jobs_reserved || (target_request_need
+      && (score_req_i.urgent || !backlogged_i[score_req_i.tag.tenant]));
   assign target_busy_next = exit_valid_q[leaf_wr_i.bank][leaf_wr_i.sub];
   assign claim = leaf_wr_i.valid && !leaf_wr_ready_o && (spacing_q == '0) && target_busy_next
       && target_any && !target_reserved;
@@ -638,6 +645,32 @@ module ud_score
       end
     end
   end
+
+  // Check the target's terms against every sub-bank's winner and reservation
+  logic [NumBanks-1:0][NumSubBanks-1:0] winner_any;
+  logic [NumBanks-1:0][NumSubBanks-1:0] reserved;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int h = 0; h < NumSubBanks; h++) begin
+        winner_any[b][h] = request_win[b][h] || (win[b][h] != '0);
+        reserved[b][h] = load && (request_trees[b][h] != '0)
+            && (score_req_i.urgent || !backlogged_i[score_req_i.tag.tenant]);
+        for (int j = 0; j < NumJobs; j++) begin
+          if (job_valid_q[j] && (job_pending_q[j][b][h] != '0)
+              && (urgent[j] || !backlogged_i[job_tag_q[j].tenant])) begin
+            reserved[b][h] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_claim_target :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      target_any == winner_any[leaf_wr_i.bank][leaf_wr_i.sub]
+      && target_reserved == reserved[leaf_wr_i.bank][leaf_wr_i.sub])
+  else $error("ud_score: host write target terms differ from the sub-bank's winner");
 
   a_claim_backlogged_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> !target_needed)
