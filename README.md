@@ -164,16 +164,16 @@ groups of 1,000, in 2 instead of 16 minutes.
 | Top | Size | Cells | Setup slack (ps, WC) | Hold slack (ps, BC) | Peak memory | Target |
 |---|---|---|---|---|---|---|
 | `ud_ingress` | full | 74,821 | +621.7 | +40.2 | 0.56 GiB | `make synth` |
-| `ud_sched` | full, eight tenants linked | 594,090 | -336.2 | +19.1 | 3.26 GiB | `make synth` |
+| `ud_sched` | full, eight tenants linked | 598,877 | -351.1 | +19.1 | 3.29 GiB | `make synth` |
 | `ud_sched_tenant` | one of eight | 67,310 | +91.0 | +35.4 | 0.61 GiB | `make synth` |
 | `ud_cmp` | full, eight banks linked | 944,611 | +612.3 | +30.8 | 4.59 GiB | `make synth` |
 | `ud_cmp_bank` | one of eight | 118,076 | +595.2 | +30.8 | 0.80 GiB | `make synth` |
 | `ud_leafvec` | full | 222,759 | +987.7 | +36.0 | 1.39 GiB | `make synth` |
-| `ud_score` | full | 89,856 | +296.4 | +41.1 | 0.58 GiB | `make synth` |
+| `ud_score` | full | 86,546 | +56.3 | +38.9 | 0.62 GiB | `make synth` |
 | `ud_decide` | full | 5,075 | +412.6 | +49.6 | 0.27 GiB | `make synth` |
 | `ud_egress` | full | 94,338 | +137.9 | +36.5 | 0.59 GiB | `make synth` |
 | `ud_regs` | full | 126,045 | +770.9 | +37.3 | 0.87 GiB | `make synth` |
-| `ud_top` | full, eight units linked | 2,151,596 | -667.5 | +19.1 | 6.95 GiB | `make synth` |
+| `ud_top` | full, eight units linked | 2,153,073 | +70.5 | +19.1 | 6.95 GiB | `make synth` |
 
 Cells are leaf instances after repair, RAM macros included, as OpenSTA
 counts them. The figures come from runs of `syn/synth.sh` with the
@@ -267,19 +267,20 @@ tried on an earlier netlist.
 Each line is a feature not yet built, a target not yet met or measured,
 or a weakness found by a test, a probe or by reading the design.
 
-- Timing: the whole top misses 2.56 ns by 667.5 ps at WC (`make synth`).
-  1,381 endpoints in `ud_score` fail, on paths from scheduler registers
-  through the score request (its tag and model slot) and the descriptor
-  mux in `ud_score` into its job registers. The scheduler's side of the
-  path takes about 1,950 ps. 16 endpoints in `ud_sched` fail by up to
-  25.9 ps. Hold is met everywhere (+19.1 ps). No fix of these paths has
-  been tried yet. Registering the score request would add a cycle, and
-  the latency budget has one spare cycle only in the budget's own case.
-- Timing: `ud_sched` timed on its own misses by 336.2 ps under the unit
+- Timing: the whole top meets 2.56 ns by only 70.5 ps at WC (`make synth`).
+  Its worst path runs from a tenant setting in `ud_regs`, through a chain
+  of ten buffers, one tenant's readiness and a bank arbiter, into another
+  tenant's head-row window. The path through the score request into the
+  job registers of `ud_score`, which missed by 667.5 ps, now meets.
+- Timing: `ud_score` on its own meets by 56.3 ps, on a path to
+  `score_ready_o` at the 30% output budget. Synthesis buffers the
+  high-fanout net of the job control as a chain of about twenty buffers,
+  each driving ten loads, where a tree would do.
+- Timing: `ud_sched` timed on its own misses by 351.1 ps under the unit
   constraints, on a path from an ingress input at its 30% input budget
   through one tenant's readiness, a bank arbiter and another tenant's
   head-row window. In the whole top, where the ingress drives that input
-  from registers, the scheduler's own failing endpoints are the 16 above.
+  from registers, the same kind of path is the worst one and meets.
   A tenant timed alone now meets 2.56 ns (+91.0 ps).
 - The unit constraints give 30% of the period to inputs and 30% to
   outputs, so a path with logic on both sides of a unit boundary can take
