@@ -68,6 +68,7 @@ module ud_sched
   logic [NumBanks-1:0][TenantW-1:0] bank_tenant;
   logic [NumBanks-1:0] bank_prefix;
   logic [NumBanks-1:0] bank_backlogged;
+  logic [NumTenants-1:0] queued;
   logic [NumBanks-1:0][NumTenants-1:0] bank_has_slot;
   logic [NumTenants-1:0] reserved;
   logic [NumTenants-1:0][NumBanks-1:0] granted;
@@ -179,6 +180,7 @@ module ud_sched
         .score_valid_o   (score_valid[t]),
         .score_tag_o     (score_tag[t]),
         .backlogged_o    (backlogged_o[t]),
+        .queued_o        (queued[t]),
         .slot_busy_o     (slot_busy_o[t]),
         .subscribed_o    (subscribed[t]),
         .drop_overflow_o (drop_overflow[t]),
@@ -201,7 +203,7 @@ module ud_sched
       assign bank_prefix_ready[t] = prefix_ready[t][b];
     end
 
-    // A host claim holds grants to backlogged tenants only
+    // A host claim holds deficit grants and the grants of slot owners with queued work
     ud_sched_bank u_bank (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
@@ -209,6 +211,7 @@ module ud_sched
         .ready_i           (bank_ready),
         .prefix_ready_i    (bank_prefix_ready),
         .backlogged_i      (backlogged_o),
+        .queued_i          (queued),
         .weight_i          (weight),
         .hold_i            (host_claim_i[b]),
         .grant_o           (bank_grant[b]),
@@ -379,8 +382,8 @@ module ud_sched
   for (genvar b = 0; b < NumBanks; b++) begin : g_check
     a_claim_hold :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        host_claim_i[b] && bank_grant[b] |-> !bank_backlogged[b])
-    else $error("ud_sched: grant to a backlogged tenant on bank %0d after a host claim", b);
+        host_claim_i[b] && bank_grant[b] |-> !bank_backlogged[b] || !queued[bank_tenant[b]])
+    else $error("ud_sched: grant to a queued tenant on bank %0d after a host claim", b);
 
     a_grant_ready :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

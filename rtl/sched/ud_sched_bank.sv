@@ -9,6 +9,7 @@ module ud_sched_bank
     input  logic           [NumTenants-1:0]              ready_i,
     input  logic           [NumTenants-1:0]              prefix_ready_i,
     input  logic           [NumTenants-1:0]              backlogged_i,
+    input  logic           [NumTenants-1:0]              queued_i,
     input  logic           [NumTenants-1:0][WeightW-1:0] weight_i,
     input  logic                                         hold_i,
     output logic                                         grant_o,
@@ -40,6 +41,7 @@ module ud_sched_bank
   logic        [NumTenants-1:0]              backlogged;
   logic        [NumTenants-1:0]              full_cand;
   logic        [NumTenants-1:0]              owner_cand;
+  logic        [NumTenants-1:0]              keep_cand;
   logic        [NumTenants-1:0]              prefix_cand;
   logic        [NumTenants-1:0]              deficit_ready;
   logic        [NumTenants-1:0]              deficit_credit;
@@ -95,6 +97,7 @@ module ud_sched_bank
   assign full_cand = ~backlogged & owner & ready_i;
   assign prefix_cand = ~backlogged & owner & prefix_ready_i & ~ready_i;
   assign owner_cand = backlogged & owner & ready_i;
+  assign keep_cand = owner_cand & ~queued_i;
   assign deficit_ready = backlogged & ready_i;
 
   for (genvar t = 0; t < NumTenants; t++) begin : g_credit
@@ -106,9 +109,9 @@ module ud_sched_bank
   assign deficit_cand = refill ? deficit_ready : deficit_credit;
   assign deficit_pick = round_robin(deficit_cand, deficit_last_q);
 
-  // Slot owner first, then its prefix pass, then the backlogged. A host claim holds only grants
-  // to backlogged tenants, so a forced row write never moves the timing of a tenant inside its
-  // share.
+  // Slot owner first, then its prefix pass, then the backlogged. A host claim holds a backlogged
+  // owner only while its queue holds an entry, because an owner backlogged by two arrived
+  // contexts alone can still fit its share.
   always_comb begin
     kind           = GrantNone;
     grant_tenant_o = '0;
@@ -117,6 +120,9 @@ module ud_sched_bank
       grant_tenant_o = wheel_slot.tenant;
     end else if (prefix_cand != '0) begin
       kind           = GrantPrefix;
+      grant_tenant_o = wheel_slot.tenant;
+    end else if (keep_cand != '0) begin
+      kind           = GrantOwner;
       grant_tenant_o = wheel_slot.tenant;
     end else if (hold_i) begin
       kind = GrantNone;
@@ -179,12 +185,14 @@ module ud_sched_bank
   // Lint counts the reset in disable iff as a synchronous use of it.
   // verilator lint_off SYNCASYNCNET
   a_hold_blocks :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !grant_backlogged_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_i && grant_backlogged_o |-> owner[grant_tenant_o] && !queued_i[grant_tenant_o])
   else $error("ud_sched_bank: grant to a backlogged tenant while held");
 
   a_owner_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (full_cand != '0) || (!hold_i && (owner_cand != '0)) |-> grant_o && owner[grant_tenant_o])
+      (full_cand != '0) || (keep_cand != '0) || (!hold_i && (owner_cand != '0))
+      |-> grant_o && owner[grant_tenant_o])
   else $error("ud_sched_bank: owner with a ready row lost its own slot");
 
   a_grant_ready :

@@ -44,6 +44,7 @@ module ud_sched_tenant
     output logic                                                 score_valid_o,
     output ud_tag_t                                              score_tag_o,
     output logic                                                 backlogged_o,
+    output logic                                                 queued_o,
     output logic      [         1:0]                             slot_busy_o,
     output logic                                                 subscribed_o,
     output logic                                                 drop_overflow_o,
@@ -587,6 +588,7 @@ module ud_sched_tenant
 
   // Tenant status
   assign backlogged_o   = q_live || ($countones(busy_q & arrived_q & ~issue_done_q & ~drop_q) >= 2);
+  assign queued_o       = q_live;
   assign slot_busy_o[0] = (|(busy_q & ~slot_q)) || q_slot_busy[0];
   assign slot_busy_o[1] = (|(busy_q & slot_q)) || q_slot_busy[1];
 

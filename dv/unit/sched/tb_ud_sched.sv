@@ -82,6 +82,12 @@ module tb_ud_sched;
   ud_grant_t grant_d2[NumBanks];
   logic [NumBanks-1:0] claim_d1;
   logic [NumTenants-1:0] backlogged_d1;
+  longint edges = 0;
+  int slot_d1;
+  int owner_claims;
+
+  // Count clock edges since reset, which is the wheel position of the current decision
+  always @(posedge clk) edges <= rst_n ? edges + 1 : 0;
 
   // Per tenant
   int ctx_seq[NumTenants][NumContexts];
@@ -392,6 +398,8 @@ module tb_ud_sched;
     end
     claim_d1 = '0;
     backlogged_d1 = '0;
+    slot_d1 = 0;
+    owner_claims = 0;
     seq = 0;
     for (int i = 0; i < tc.frames; i++) make_frame(i, seq);
   endfunction
@@ -758,9 +766,18 @@ module tb_ud_sched;
   function automatic void sample ();
     for (int b = 0; b < NumBanks; b++) begin
       if (grant_d1[b].valid) check_grant(b, grant_d1[b]);
-      if (grant[b].valid) begin
-        check(!claim_d1[b] || !backlogged_d1[grant[b].tenant], $sformatf(
-              "bank %0d granted a backlogged tenant after a host claim", b));
+      // Check that a claim leaves a backlogged tenant only the slots it owns
+      if (grant[b].valid && (tc.wheel || (claim_d1[b] && backlogged_d1[grant[b].tenant]))) begin
+        check(
+            (wheel[b][slot_d1].valid && wheel[b][slot_d1].tenant == grant[b].tenant)
+                || (backlogged_d1[grant[b].tenant] && !claim_d1[b]),
+            $sformatf(
+            "bank %0d granted tenant %0d in slot %0d after a host claim or inside its share",
+            b,
+            grant[b].tenant,
+            slot_d1
+            ));
+        if (claim_d1[b] && backlogged_d1[grant[b].tenant]) owner_claims++;
       end
     end
 
@@ -809,6 +826,7 @@ module tb_ud_sched;
       claim_d1[b] = host_claim[b];
     end
     backlogged_d1 = backlogged;
+    slot_d1 = int'(edges % longint'(WheelSlots));
   endfunction
 
   // Messages a tenant still has to account for
@@ -946,6 +964,11 @@ module tb_ud_sched;
       end
       check(bank_switches[0] > 0, "no back-to-back message change in bank 0");
     end
+    if (tc.claim_pct != 0) begin
+      $display("  %0d backlogged slot owners granted in their own slots under a host claim",
+               owner_claims);
+    end
+    if (tc.owner_claims) check(owner_claims > 0, "no backlogged slot owner granted under a claim");
     if (tc.latency) begin
       $display("  latency checked on %0d messages, worst %0d cycles over the row count",
                latency_checked, latency_worst);
@@ -989,6 +1012,7 @@ module tb_ud_sched;
     c.release_max = 12;
     c.credit_max = 8;
     c.claim_pct = 0;
+    c.owner_claims = 1'b0;
     c.wheel = 1'b0;
     c.fault = 1'b0;
     c.fault_latch = 3;
@@ -1037,6 +1061,20 @@ module tb_ud_sched;
     c.gap_pct = 0;
     c.type_pct = 100;
     c.release_max = 40;
+    list.push_back(c);
+
+    c = base_cfg("claim_owner", 125);
+    c.tenants = 1;
+    c.min_len = 8;
+    c.max_len = 24;
+    c.max_offset = 12;
+    c.max_rows = 6;
+    c.gap_pct = 0;
+    c.type_pct = 100;
+    c.release_max = 40;
+    c.claim_pct = 50;
+    c.owner_claims = 1'b1;
+    c.wheel = 1'b1;
     list.push_back(c);
 
     c = base_cfg("eight_tenants", 104);

@@ -56,6 +56,7 @@ package ud_sched_tb_pkg;
     int release_max;
     int credit_max;
     int claim_pct;
+    bit owner_claims;
     bit wheel;
     bit fault;
     int fault_latch;
