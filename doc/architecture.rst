@@ -154,9 +154,13 @@ reused context. Deciding passes gate scoring.
 The node RAM of a bank is free in every cycle in which its grant is not
 valid. A host row write uses the first such cycle, at most one in 64.
 After 256 cycles of waiting, ``host_claim_o[b]`` is raised and held until
-the write. While it is high the scheduler holds every grant of bank *b*
-that would go to a backlogged tenant, and the write takes the first cycle
-without a grant. Leaf RAM writes follow the same rule in ``ud_score``.
+the write. While it is high the arbiter of bank *b* holds its deficit
+grants, and holds a backlogged slot owner's grant only while that
+owner's queue holds an entry (``queued_o`` of ``ud_sched_tenant``). The
+write takes the first cycle without a grant. An owner that is backlogged
+only by two fully arrived contexts keeps its slot, because it can still
+fit its share. Leaf RAM writes are claimed in ``ud_score``, which still
+holds the leaf reads of every backlogged tenant.
 
 Scheduler, leaf vectors and scoring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

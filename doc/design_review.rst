@@ -350,22 +350,18 @@ decision, one cycle before ``grant_o`` is valid.
        for the next owned slot, in *X*\ +14. B's latency rises by five
        cycles, three above the tenant's worst case alone, which is A's.
      - Isolation breach
-     - Open, known issue. The RTL behaves as described. The tenant's
-       backlog flag is taken from registers and is set while its queue
-       holds an entry or while two of its contexts have fully arrived with
-       rows left, and a claimed host write holds a backlogged owner's grant
-       in its own slot. The fitting rule's third condition therefore does
-       not keep such a tenant out of backlog. The residual risk is that a
-       tenant inside its share whose next message fully arrives before the
-       last row of the previous one is granted can lose one owned slot to a
-       forced host write, and can lose its priority at the shared stages in
-       the same cycles. The proposed fix stands: let a claimed write, and
-       every rule that puts tenants that are not backlogged first, treat a
-       slot owner as backlogged only while its queue holds an entry, and
-       keep the two-context clause for deficit round robin. It was not made
-       because it changes the host claim bound and needs the isolation and
-       host claim tests rerun.
-     - ``review_claim_isolation`` (top level, fails)
+     - Fixed for row writes. A claimed row write holds a backlogged slot
+       owner's grant in its own slot only while the owner's queue holds an
+       entry, so the tenant of this case keeps its slot and the two-context
+       clause still counts for deficit round robin. The specification's
+       claim bound now holds while the queue of every slot owner of the
+       bank holds an entry. Leaf-write claims and the priority at the
+       shared stages still read the full backlog flag and remain open, so
+       such a tenant can lose a leaf read to a leaf-write claim and its
+       priority at leaf reads and at the output in the same cycles.
+     - ``claim_owner`` (``test-sched``), ``host_claim_rows``,
+       ``review_claim_isolation`` (top level, does not reach the case's
+       phases yet)
    * - R4-2
      - A tenant owns every slot of bank 0 and has the budget's eight rows
        there. A message of 8 bytes arrives in one beat in cycle *X* and is

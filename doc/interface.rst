@@ -618,15 +618,24 @@ Host writes
 Host writes into node rows and leaf words take cycles that their memory
 would otherwise spend idle, at most one cycle in 64 of a memory. A write
 that has waited 256 cycles takes the next cycle that the memory would
-spend on a backlogged tenant. A write never takes a cycle that a tenant
-that is not backlogged needs.
+spend on a backlogged tenant, except a cycle that a row write leaves to
+a slot owner as described below. A write never takes a cycle that a
+tenant that is not backlogged needs.
+
+A row write leaves the owner of the current wheel slot its cycle when the
+owner has a ready row in that bank and its feature-vector queue is empty,
+even when two fully arrived contexts make the owner backlogged. Such a
+tenant can still fit its share, and a lost slot would delay its row to
+its next owned slot.
 
 The 256 cycles are counted from the first cycle in which the one-in-64
 spacing allows the write, and only cycles that the memory spends on
 tenants count. A row write that follows another row write to the same
 bank therefore waits up to 63 cycles for the spacing and then loses at
-most 256 cycles to grants, so while every tenant is backlogged it is
-taken within 319 cycles of its request.
+most 256 cycles to grants. After that it waits only through slots whose
+owners have a ready row and an empty queue. While the queue of every
+tenant that owns a slot of the bank holds an entry, the write is
+therefore taken within 319 cycles of its request.
 
 Other shared stages
 ~~~~~~~~~~~~~~~~~~~
