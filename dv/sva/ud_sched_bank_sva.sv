@@ -9,6 +9,7 @@ module ud_sched_bank_sva
     input logic           [NumTenants-1:0] ready_i,
     input logic           [NumTenants-1:0] prefix_ready_i,
     input logic           [NumTenants-1:0] backlogged_i,
+    input logic           [NumTenants-1:0] queued_i,
     input logic                            hold_i,
     input logic                            grant_o,
     input logic           [   TenantW-1:0] grant_tenant_o,
@@ -57,7 +58,8 @@ module ud_sched_bank_sva
 
   a_owner_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot.valid && ready_i[slot.tenant] && (!backlogged[slot.tenant] || !hold_i)
+      slot.valid && ready_i[slot.tenant]
+      && (!backlogged[slot.tenant] || !hold_i || !queued_i[slot.tenant])
       |-> grant_o && (grant_tenant_o == slot.tenant) && !grant_prefix_o)
   else $error("ud_sched_bank_sva: owner %0d of slot %0d lost it", slot.tenant, position_q);
 
@@ -84,10 +86,9 @@ module ud_sched_bank_sva
       grant_o |-> grant_backlogged_o == backlogged[grant_tenant_o])
   else $error("ud_sched_bank_sva: backlogged flag wrong for tenant %0d", grant_tenant_o);
 
-  a_claim_all_backlogged :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hold_i && (backlogged_i == '1) |-> !grant_o)
-  else $error("ud_sched_bank_sva: grant on a claimed cycle with every tenant backlogged");
+  a_claim_all_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i && (queued_i == '1) |-> !grant_o)
+  else $error("ud_sched_bank_sva: grant on a claimed cycle with every tenant queued");
 
   a_has_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 has_slot_o == $past(owned))
@@ -103,6 +104,7 @@ bind ud_sched_bank ud_sched_bank_sva u_sched_bank_sva (
     .ready_i           (ready_i),
     .prefix_ready_i    (prefix_ready_i),
     .backlogged_i      (backlogged_i),
+    .queued_i          (queued_i),
     .hold_i            (hold_i),
     .grant_o           (grant_o),
     .grant_tenant_o    (grant_tenant_o),
