@@ -633,10 +633,10 @@ spacing allows the write, and only cycles that the memory spends on
 tenants count. A row write that follows another row write to the same
 bank therefore waits up to 63 cycles for the spacing and then loses at
 most 256 cycles to grants before its claim. After that it waits only
-through slots whose
-owners have an empty queue and a pass to grant there, full or prefix.
-While the queue of every tenant that owns a slot of the bank holds an
-entry, the write is therefore taken within 319 cycles of its request.
+through slots whose owners have an empty queue and a pass to grant
+there, full or prefix. While the queue of every tenant that owns a slot
+of the bank holds an entry, the write is therefore taken within 319
+cycles of its request.
 
 Other shared stages
 ~~~~~~~~~~~~~~~~~~~
