@@ -352,15 +352,15 @@ decision, one cycle before ``grant_o`` is valid.
      - Isolation breach
      - Fixed for row writes. A claimed row write holds a backlogged slot
        owner's grant in its own slot only while the owner's queue holds
-       an entry, so the tenant of this case keeps its slot and the two-
-       context clause still counts for deficit round robin. The scheduler
-       bench shows owners granted under claims, and no top-level test has
-       reached the case yet. The specification's claim bound now holds
-       while the queue of every slot owner of the bank holds an entry.
-       Leaf-write claims and the priority at the shared stages still read
-       the full backlog flag and remain open, so such a tenant can lose a
-       leaf read to a leaf-write claim and its priority at leaf reads and
-       at the output in the same cycles.
+       an entry, so the tenant of this case keeps its slot and the
+       two-context clause still counts for deficit round robin. The
+       scheduler bench shows owners granted under claims, and no
+       top-level test has reached the case yet. The specification's claim
+       bound now holds while the queue of every slot owner of the bank
+       holds an entry. Leaf-write claims and the priority at the shared
+       stages still read the full backlog flag and remain open, so such a
+       tenant can lose a leaf read to a leaf-write claim and its priority
+       at leaf reads and at the output in the same cycles.
      - ``claim_owner`` (``test-sched``), ``host_claim_rows``,
        ``review_claim_isolation`` (top level, does not reach the case's
        phases yet)
