@@ -433,11 +433,11 @@ in every run. The RAM read check of ``ud_formal_cmp`` is the unit's own
      - ``ud_sched_bank``, shipped size (eight tenants, 32-slot wheel)
      - One grant a cycle, to a tenant whose head row is ready, or
        prefix-ready with no ready row for a prefix pass. The owner of the
-       current slot with a ready row is granted its full pass, unless it
-       is backlogged and a host claim holds the cycle. Otherwise an owner
-       that is not backlogged gets its prefix pass. A tenant that is not
-       backlogged is granted only in its own slots. Nothing is granted
-       in a claimed cycle while every tenant is backlogged.
+       current slot with a ready row is granted its full pass, unless its
+       queue holds an entry and a host claim holds the cycle. Otherwise an
+       owner that is not backlogged gets its prefix pass. A tenant that is
+       not backlogged is granted only in its own slots. Nothing is granted
+       in a claimed cycle while every tenant's queue holds an entry.
      - Complete proof (abc pdr), with the wheel position counted by the
        harness from slot 0 after reset
    * - ``ud_formal_cmp``
@@ -452,7 +452,8 @@ in every run. The RAM read check of ``ud_formal_cmp`` is the unit's own
      - A host row write loses at most 256 cycles to grants once its
        64-cycle spacing allows it, and is taken within 319 cycles of its
        request, while the scheduler grants nothing in the cycle after a
-       claim (every tenant backlogged, as ``ud_formal_bank`` proves)
+       claim (every tenant's queue holds an entry, as ``ud_formal_bank``
+       proves)
      - k-induction at depth 4, with the harness's wait counts tied to
        the bank's spacing and wait counters as strengthening invariants
    * - ``ud_formal_queue``

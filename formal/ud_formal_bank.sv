@@ -8,6 +8,7 @@ module ud_formal_bank
     input logic           [NumTenants-1:0]              ready_i,
     input logic           [NumTenants-1:0]              prefix_ready_i,
     input logic           [NumTenants-1:0]              backlogged_i,
+    input logic           [NumTenants-1:0]              queued_i,
     input logic           [NumTenants-1:0][WeightW-1:0] weight_i,
     input logic                                         hold_i
 );
@@ -43,6 +44,7 @@ module ud_formal_bank
       .ready_i           (ready_i),
       .prefix_ready_i    (prefix_ready_i),
       .backlogged_i      (backlogged_i),
+      .queued_i          (queued_i),
       .weight_i          (weight_i),
       .hold_i            (hold_i),
       .grant_o           (grant),
@@ -89,8 +91,9 @@ module ud_formal_bank
 
       // The owner of the slot takes it with a ready row, and a host claim holds it only from a
       // backlogged owner
+      assume ((queued_i & ~backlogged_i) == '0);
       p_owner :
-      assert (!(owner_ready && (!backlogged[owner] || !hold_i))
+      assert (!(owner_ready && (!backlogged[owner] || !hold_i || !queued_i[owner]))
           || (grant && grant_tenant == owner && !grant_prefix));
 
       // Otherwise its prefix pass, when it is inside its share
@@ -102,10 +105,12 @@ module ud_formal_bank
 
       // Backlogged grants are flagged and held by a host claim
       p_backlogged_flag : assert (!grant || grant_backlogged == backlogged[grant_tenant]);
-      p_hold : assert (!(hold_i && grant) || !grant_backlogged);
+      p_hold :
+      assert (!(hold_i && grant && grant_backlogged)
+          || (slot.valid && grant_tenant == owner && !queued_i[owner]));
 
       // Nothing is granted on a claimed cycle while every tenant is backlogged
-      p_claim_all_backlogged : assert (!(hold_i && backlogged_i == '1) || !grant);
+      p_claim_all_queued : assert (!(hold_i && queued_i == '1) || !grant);
 
       // Slot ownership as seen from the ports
       p_has_slot : assert (has_slot == owned_q);

@@ -87,7 +87,7 @@ module ud_formal_claim
       // A write request holds until it is taken
       assume (!(started_q && pending_q != '0) || row_wr_i == row_wr_q);
 
-      // Every tenant is backlogged, so the scheduler grants nothing in the cycle after a claim
+      // Every slot owner has queued work, so the scheduler grants nothing in the cycle after a claim
       assume (!claim_q || !grant_i.valid);
 
       // A host write loses at most 256 cycles to grants, so it is taken within 319 cycles
