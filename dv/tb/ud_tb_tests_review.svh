@@ -122,6 +122,7 @@
 
   // Row commits to bank 0, started at every phase of the pair period in turn
   task review_writes(int lead);
+    longint unsigned spaced = 0;
     claim_wait.delete();
     claim_end.delete();
     repeat (lead) @(posedge env.vif.clk);
@@ -129,6 +130,11 @@
       longint wait_cycles;
       longint unsigned answered;
       bit [1:0] resp;
+
+      // Start each write once the spacing after the previous one has run out. An earlier write
+      // counts its 256 cycles from the end of that spacing, so every write would land at the
+      // phase of the first.
+      while (env.vif.cycle < spaced) @(posedge env.vif.clk);
       while (backlog_slot(env.vif.cycle) % ReviewPeriod != k % ReviewPeriod)
         @(posedge env.vif.clk);
       claim_write(claim_addr[k], 64'h0, wait_cycles, resp, answered);
@@ -136,6 +142,7 @@
       env.log.info($sformatf("%s: B %0d cycles after its W beat", claim_name[k], wait_cycles));
       claim_wait.push_back(wait_cycles);
       claim_end.push_back(answered);
+      spaced = answered + ClaimSpacing + 1;
     end
     claims_running = 1'b0;
   endtask
