@@ -218,8 +218,11 @@ final line with its pass and fail counts.
        than alone
    * - ``host_claim_leaves``
      - Top
-     - The same for leaf writes to a leaf sub-bank read by two backlogged
-       tenants
+     - Leaf writes to a leaf sub-bank that three backlogged tenants read in
+       every cycle, beside the same tenant inside its share. A run without
+       the writes gives the reads per cycle and the timing of every record,
+       and a write answered within 256 cycles of its W beat must move no
+       record against it.
    * - ``dr2_queue_race``
      - Top
      - A message queued behind four busy contexts while one frees, and the
@@ -245,7 +248,10 @@ final line with its pass and fail counts.
      - A tenant in slots 0 to 3 of every eight in bank 0 with two rows there,
        sending pairs of one-beat messages four cycles apart, alone, beside
        seven saturating tenants, and beside them while 16 row commits to
-       bank 0 are forced at every phase of the pair period (R4-1)
+       bank 0 are forced at every phase of the pair period (R4-1). Each
+       commit starts after the spacing of the previous one, so that its 256
+       cycles count from its own W beat, and the test fails when the
+       answers meet fewer than 8 of the 16 phases.
    * - ``onnx-check``
      - Model
      - The reference model's class sums against onnxruntime
@@ -557,15 +563,22 @@ in the README until a test kills them or a proof shows them equivalent.
 Still to be written
 -------------------
 
-No stimulus found so far keeps a leaf sub-bank busy for 256 cycles, so
-``host_claim_leaves`` does not reach the forced leaf claim and is listed
-as a known issue. That claim is checked by assertions only, and leaf
-writes have no progress proof. ``review_load_window`` measures 25 cycles
-for one-beat messages 8 and 9 cycles apart, so it is listed as a known
-issue until the scheduler change proposed for R4-2 is made, together
-with the unit cases ``bubble_one_beat`` and ``bubble_one_beat_pairs``.
-``review_claim_isolation`` measured 4 cycles above the run alone once row
-commits were forced. Since the bank claims its RAM a cycle earlier, its
-writes no longer land at the phases of the R4-1 case, and the test stops
-on that check. It stays listed until its writes are retimed and R4-1 is
+In ``host_claim_leaves`` three backlogged tenants read leaf sub-bank 0 of
+bank 0 in every cycle (4,818 reads by the records presented in 4,819
+cycles). The first leaf write there is still answered 4 cycles after its W
+beat, and a record of a backlogged tenant moves 6 cycles later against the
+run without writes, so the write took a read cycle before waiting 256
+cycles. The later writes are answered as soon as the one-in-64 spacing
+allows. The test is listed as a known issue, the forced leaf claim is not
+reached, and leaf writes have no progress proof.
+
+``review_load_window`` measures 25 cycles for one-beat messages 8 and 9
+cycles apart, so it is listed as a known issue until the scheduler change
+proposed for R4-2 is made, together with the unit cases
+``bubble_one_beat`` and ``bubble_one_beat_pairs``.
+
+``review_claim_isolation`` starts each row commit once the spacing after
+the previous one has run out, so that the answers meet 14 of the 16 phases
+of the pair period. The watched tenant then takes 25 cycles against 21
+alone, with identical records, so the test stays listed until R4-1 is
 fixed.

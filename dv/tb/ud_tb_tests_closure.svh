@@ -200,38 +200,13 @@
     end
   endfunction
 
-  // Row commits, or leaf writes, that wait 256 cycles under saturation, beside a tenant inside
-  // its share
-  task test_host_claim_forced(bit leaves);
-    ud_field_table table_ = new();
-    ud_model latency_model;
-    ud_model row_models[NumTenants];
-    ud_model leaf_models[NumTenants];
-    int part_alone[NumTenants][6];
-    int part_rows[NumTenants][6];
-    int part_leaves[NumTenants][6];
-    int wheel_slots[NumTenants][$];
+  // Fields of the latency type and the fillers, and the latency tenant's model: a depth-3 tree
+  // rooted on the late field in slot 0 of every bank, one row per bank, and one wheel slot in
+  // eight of every bank
+  function ud_model claim_latency_model(ud_field_table table_, int a, int msg_type, int filler_type,
+                                        int late, ref int wide[$]);
+    ud_model model;
     int early[$];
-    int wide[$];
-    bytes_t frames[$];
-    int phase_seen[2];
-    ud_tb_rec records[2][$];
-    longint latency_max[2];
-    longint worst_step;
-    longint unsigned traffic_end;
-    int a = 5;
-    int row_tenants[$] = '{0, 1, 2, 3, 4, 6, 7};
-    int leaf_tenants[$] = '{0, 1};
-    int leaf_words[$] = '{100, 170, 230};
-    int msg_type = 9;
-    int filler_type = 3;
-    int late = 8;
-    int groups = 0;
-
-    budget(400000);
-    env.start();
-
-    // Fields of the latency and row tenants, and four one- and two-byte fields of the fillers
     table_.set_field(msg_type, 0, 2, 2, rng.chance(50), rng.chance(50));
     table_.set_field(msg_type, 1, 5, 1, rng.chance(50), 1'b0);
     table_.set_field(msg_type, 2, 8, 4, rng.chance(50), rng.chance(50));
@@ -252,33 +227,94 @@
     table_.set_field(filler_type, 2, 5, 2, rng.chance(50), rng.chance(50));
     table_.set_field(filler_type, 3, 7, 1, rng.chance(50), 1'b0);
 
-    // Latency tenant: a depth-3 tree rooted on the late field in slot 0 of every bank, and one
-    // wheel slot in eight of every bank. Slot 0 leaves the other even slots of bank 0 to the
-    // leaf tenants.
-    latency_model = blank_model(a, msg_type, 4);
+    model = blank_model(a, msg_type, 4);
     for (int bank = 0; bank < NumBanks; bank++) begin
-      ud_tree tree = latency_model.add_tree(bank, 3, bank % 4);
-      full_tree(latency_model, table_, tree, early);
-      tree.set_node(1, late, latency_model.random_threshold(rng, table_, late, 1'b0));
+      ud_tree tree = model.add_tree(bank, 3, bank % 4);
+      full_tree(model, table_, tree, early);
+      tree.set_node(1, late, model.random_threshold(rng, table_, late, 1'b0));
     end
-    void'(latency_model.layout(table_, 0, 0, 0, 63, rng));
+    void'(model.layout(table_, 0, 0, 0, 63, rng));
     for (int bank = 0; bank < NumBanks; bank++)
-    env.log.check(latency_model.row_count[bank] == 1, $sformatf(
+    env.log.check(model.row_count[bank] == 1, $sformatf(
                   "testbench: latency tenant bank %0d holds %0d rows, expected 1",
                   bank,
-                  latency_model.row_count[bank]
+                  model.row_count[bank]
                   ));
+    return model;
+  endfunction
+
+  // Compare the latency tenant of the shared run with its run alone
+  function void claim_compare(int a, int run, int phase_seen[2], ud_tb_rec records[2][$],
+                              longint latency_max[2]);
+    longint worst_step;
+    env.log.check(phase_seen[1] == phase_seen[0], $sformatf(
+                  "testbench: run %0d started at wheel phase %0d, run 1 at %0d",
+                  run,
+                  phase_seen[1],
+                  phase_seen[0]
+                  ));
+    void'(compare_runs(a, run, records[0], records[1], worst_step));
+    env.log.info($sformatf(
+                 "run %0d: worst latency of tenant %0d is %0d cycles, %0d alone (targets 24 and alone + 2)",
+                 run,
+                 a,
+                 latency_max[1],
+                 latency_max[0]
+                 ));
+    env.log.check(latency_max[1] <= latency_max[0] + 2, $sformatf(
+                  "run %0d: worst latency of tenant %0d is %0d cycles, more than two above %0d alone",
+                  run,
+                  a,
+                  latency_max[1],
+                  latency_max[0]
+                  ));
+    for (int k = 0; k < 2; k++)
+      env.log.check(latency_max[k] <= LatencyTarget, $sformatf(
+                    "run %0d: worst latency of tenant %0d is %0d cycles, above %0d",
+                    (k == 0) ? 1 : run,
+                    a,
+                    latency_max[k],
+                    LatencyTarget
+                    ));
+    env.log.check(records[0].size() > 200, $sformatf(
+                  "testbench: the latency tenant made only %0d records", records[0].size()));
+  endfunction
+
+  // Row commits that wait 256 cycles under saturation, beside a tenant inside its share
+  task test_host_claim_rows();
+    ud_field_table table_ = new();
+    ud_model latency_model;
+    ud_model row_models[NumTenants];
+    ud_model filler_models[NumTenants];
+    int part_alone[NumTenants][6];
+    int part_rows[NumTenants][6];
+    int part_fillers[NumTenants][6];
+    int wheel_slots[NumTenants][$];
+    int wide[$];
+    bytes_t frames[$];
+    int phase_seen[2];
+    ud_tb_rec records[2][$];
+    longint latency_max[2];
+    longint unsigned traffic_end;
+    int a = 5;
+    int row_tenants[$] = '{0, 1, 2, 3, 4, 6, 7};
+    int filler_tenants[$] = '{0, 1};
+    int msg_type = 9;
+    int filler_type = 3;
+    int late = 8;
+    int groups = 0;
+
+    budget(400000);
+    env.start();
+    latency_model = claim_latency_model(table_, a, msg_type, filler_type, late, wide);
     wheel_slots[a] = '{0, 8, 16, 24};
     foreach (row_models[t]) begin
-      row_models[t]  = null;
-      leaf_models[t] = null;
-      part_alone[t]  = '{0, 0, 0, 0, 0, 0};
+      row_models[t] = null;
+      part_alone[t] = '{0, 0, 0, 0, 0, 0};
     end
     part_alone[a] = '{0, 0, 0, 0, 0, 63};
     part_rows[a] = part_alone[a];
-    part_leaves[a] = part_alone[a];
     row_models[a] = latency_model;
-    leaf_models[a] = latency_model;
 
     // Row tenants: one depth-5 tree per bank spread over four rows, so seven of them need 28
     // rows of every bank per message of the latency type against about 13 cycles
@@ -299,11 +335,9 @@
       row_models[t] = model;
     end
 
-    // Leaf tenants: depth-3 trees in the even slots 2 to 6 and 8 to 14 of bank 0 on the fillers,
-    // so every filler reads leaf sub-bank 0 of bank 0 seven times, each tree in its own eight
-    // words, and needs two rows
-    foreach (leaf_tenants[k]) begin
-      int t = leaf_tenants[k];
+    // Models that shape the fillers, which no tenant of this test subscribes
+    foreach (filler_tenants[k]) begin
+      int t = filler_tenants[k];
       int slot_lo = (k == 0) ? 1 : 8;
       int slot_hi = (k == 0) ? 7 : 15;
       ud_model model = blank_model(t, filler_type, 2);
@@ -311,10 +345,9 @@
         ud_tree tree = model.add_tree(8 * s, 3, (s / 2) % 2);
         full_tree(model, table_, tree, '{0, 1, 2, 3});
       end
-      part_leaves[t] = '{1 + k, 1 + k, slot_lo, slot_hi, 64 + 64 * k, 127 + 64 * k};
-      void'(model.layout(table_, 1 + k, 1 + k, part_leaves[t][4], part_leaves[t][5], rng));
-      env.log.check(model.row_count[0] == 1, "testbench: a leaf tenant needs more than one row");
-      leaf_models[t] = model;
+      part_fillers[t] = '{1 + k, 1 + k, slot_lo, slot_hi, 64 + 64 * k, 127 + 64 * k};
+      void'(model.layout(table_, 1 + k, 1 + k, part_fillers[t][4], part_fillers[t][5], rng));
+      filler_models[t] = model;
     end
     env.board.overflow_ok = '{default: 1'b1};
     env.board.overflow_ok[a] = 1'b0;
@@ -327,7 +360,7 @@
         bytes_t message = built_message(table_, latency_model, msg_type, int'(rng.range(64, 72)));
         foreach (message[j]) group.push_back(message[j]);
         for (int n = 0; n < 4; n++) begin
-          message = built_message(table_, leaf_models[leaf_tenants[n%2]], filler_type, 8);
+          message = built_message(table_, filler_models[filler_tenants[n%2]], filler_type, 8);
           foreach (message[j]) group.push_back(message[j]);
         end
         if (payload.size() + group.size() > MaxPayload) begin
@@ -354,73 +387,218 @@
       latency_max[0] = env.board.latency_max[a];
     end
 
-    // Run 2 with rows: seven row tenants keep every bank busy. Row commits to free rows must be
-    // forced, and a leaf write finds idle cycles.
-    if (!leaves) begin
-      for (int bank = 1; bank <= 3; bank++) begin
-        claim_addr.push_back(64'h08000 + 64'(8 * (32 * bank + 31)));
-        claim_forced.push_back(1'b1);
-        claim_name.push_back($sformatf("row commit, bank %0d row 31", bank));
-      end
-      claim_addr.push_back(LoadLeaf + 64'(8 * (512 * 2 + 500)));
-      claim_forced.push_back(1'b0);
-      claim_name.push_back("leaf write, bank 1 sub-bank 0 word 500");
-      claim_run(2, table_, row_models, a, part_rows, wheel_slots, frames, 3, phase_seen[1],
-                records[1], traffic_end);
+    // Run 2: seven row tenants keep every bank busy. Row commits to free rows must be forced, and
+    // a leaf write finds idle cycles.
+    for (int bank = 1; bank <= 3; bank++) begin
+      claim_addr.push_back(64'h08000 + 64'(8 * (32 * bank + 31)));
+      claim_forced.push_back(1'b1);
+      claim_name.push_back($sformatf("row commit, bank %0d row 31", bank));
     end
-
-    // Run 2 with leaves: two leaf tenants keep leaf sub-bank 0 of bank 0 busy. Leaf writes there
-    // must be forced, and a row commit to bank 0 finds idle cycles. The words written lie beside
-    // the words read but belong to no tree.
-    if (leaves) begin
-      foreach (leaf_words[i]) begin
-        claim_addr.push_back(LoadLeaf + 64'(8 * leaf_words[i]));
-        claim_forced.push_back(1'b1);
-        claim_name.push_back($sformatf("leaf write, bank 0 sub-bank 0 word %0d", leaf_words[i]));
-      end
-      claim_addr.push_back(64'h08000 + 64'(8 * 31));
-      claim_forced.push_back(1'b0);
-      claim_name.push_back("row commit, bank 0 row 31");
-      claim_run(2, table_, leaf_models, a, part_leaves, wheel_slots, frames, 3, phase_seen[1],
-                records[1], traffic_end);
-    end
+    claim_addr.push_back(LoadLeaf + 64'(8 * (512 * 2 + 500)));
+    claim_forced.push_back(1'b0);
+    claim_name.push_back("leaf write, bank 1 sub-bank 0 word 500");
+    claim_run(2, table_, row_models, a, part_rows, wheel_slots, frames, 3, phase_seen[1],
+              records[1], traffic_end);
     latency_max[1] = env.board.latency_max[a];
     claim_check(2, traffic_end);
+    claim_compare(a, 2, phase_seen, records, latency_max);
+  endtask
 
-    // The latency tenant against its run alone
-    for (int run = 1; run < 2; run++) begin
-      env.log.check(phase_seen[run] == phase_seen[0], $sformatf(
-                    "testbench: run %0d started at wheel phase %0d, run 1 at %0d",
-                    run + 1,
-                    phase_seen[run],
-                    phase_seen[0]
+  // Leaf writes to a leaf sub-bank that backlogged tenants read in every cycle, beside a tenant
+  // inside its share. Three leaf tenants keep their trees in the even tree slots 2 to 14 of bank
+  // 0, so each of their jobs reads leaf sub-bank 0 of bank 0 once per tree.
+  task test_host_claim_leaves();
+    ud_field_table table_ = new();
+    ud_model latency_model;
+    ud_model models[NumTenants];
+    int part_alone[NumTenants][6];
+    int part[NumTenants][6];
+    int wheel_slots[NumTenants][$];
+    int reads_per_job[NumTenants];
+    int wide[$];
+    bytes_t frames[$];
+    int phase_seen[3];
+    ud_tb_rec records[3][$];
+    ud_tb_rec quiet[NumTenants][$];
+    longint latency_max[3];
+    longint unsigned traffic_end[3];
+    longint unsigned traffic_start;
+    longint unsigned first_write;
+    longint unsigned offset;
+    longint unsigned moved_at;
+    int moved_tenant = -1;
+    int a = 5;
+    int leaf_tenants[$] = '{0, 1, 2};
+    int leaf_words[$] = '{300, 370, 430};
+    int msg_type = 9;
+    int filler_type = 3;
+    int late = 8;
+    int groups = 0;
+    int fillers = 8;
+    longint unsigned reads = 0;
+
+    budget(400000);
+    env.start();
+    latency_model = claim_latency_model(table_, a, msg_type, filler_type, late, wide);
+    wheel_slots[a] = '{0, 8, 16, 24};
+    foreach (models[t]) begin
+      models[t] = null;
+      part_alone[t] = '{0, 0, 0, 0, 0, 0};
+      reads_per_job[t] = 0;
+    end
+    part_alone[a] = '{0, 0, 0, 0, 0, 63};
+    part[a] = part_alone[a];
+    models[a] = latency_model;
+    reads_per_job[a] = 1;
+
+    // Leaf tenants: two, two and three depth-2 trees on the fillers, one row of bank 0 each
+    foreach (leaf_tenants[k]) begin
+      int t = leaf_tenants[k];
+      int first = 7 * k / leaf_tenants.size();
+      int last = 7 * (k + 1) / leaf_tenants.size() - 1;
+      ud_model model = blank_model(t, filler_type, 2);
+      for (int i = first; i <= last; i++) begin
+        ud_tree tree = model.add_tree(8 * (2 + 2 * i), 2, i % 2);
+        full_tree(model, table_, tree, '{0, 1, 2, 3});
+      end
+      part[t] = '{1 + k, 1 + k, 2 + 2 * first, 2 + 2 * last, 64 + 32 * k, 95 + 32 * k};
+      void'(model.layout(table_, part[t][0], part[t][1], part[t][4], part[t][5], rng));
+      env.log.check(model.row_count[0] == 1, "testbench: a leaf tenant needs more than one row");
+      reads_per_job[t] = last - first + 1;
+      models[t] = model;
+    end
+    env.board.overflow_ok = '{default: 1'b1};
+    env.board.overflow_ok[a] = 1'b0;
+
+    // Pack one message of the latency type and eight one-beat fillers a group, in full payloads
+    begin
+      bytes_t payload;
+      while (groups < 280) begin
+        bytes_t group;
+        bytes_t message = built_message(table_, latency_model, msg_type, int'(rng.range(64, 72)));
+        foreach (message[j]) group.push_back(message[j]);
+        for (int n = 0; n < fillers; n++) begin
+          message = built_message(table_, models[leaf_tenants[n%leaf_tenants.size()]],
+                                  filler_type, 8);
+          foreach (message[j]) group.push_back(message[j]);
+        end
+        if (payload.size() + group.size() > MaxPayload) begin
+          frames.push_back(payload);
+          payload.delete();
+        end
+        foreach (group[j]) payload.push_back(group[j]);
+        groups++;
+      end
+      frames.push_back(payload);
+    end
+    env.sink.ready_pct = 100;
+    env.log.info($sformatf("%0d frames of %0d message groups", frames.size(), groups));
+
+    // Run 1: the latency tenant alone, no host writes
+    claim_addr.delete();
+    claim_forced.delete();
+    claim_name.delete();
+    begin
+      ud_model alone[NumTenants];
+      foreach (alone[t]) alone[t] = (t == a) ? latency_model : null;
+      claim_run(1, table_, alone, a, part_alone, wheel_slots, frames, 3, phase_seen[0], records[0],
+                traffic_end[0]);
+      latency_max[0] = env.board.latency_max[a];
+    end
+
+    // Run 2: the leaf tenants without host writes
+    claim_run(2, table_, models, a, part, wheel_slots, frames, 3, phase_seen[1], records[1],
+              traffic_end[1]);
+    latency_max[1] = env.board.latency_max[a];
+    foreach (env.board.history[t]) quiet[t] = env.board.history[t];
+
+    // Count the reads of the sub-bank from the records presented while the traffic ran
+    traffic_start = traffic_end[1];
+    foreach (quiet[t])
+      foreach (quiet[t][i]) begin
+        if (quiet[t][i].first_cycle < traffic_start) traffic_start = quiet[t][i].first_cycle;
+        if (quiet[t][i].first_cycle <= traffic_end[1]) reads += reads_per_job[t];
+      end
+    env.log.info($sformatf(
+                 "run 2: leaf sub-bank 0 of bank 0 read %0d times by the records presented from cycle %0d to %0d, %0.3f a cycle",
+                 reads,
+                 traffic_start,
+                 traffic_end[1],
+                 real'(reads) / real'(traffic_end[1] - traffic_start + 1)
+                 ));
+
+    // Run 3: the same with leaf writes to words of the sub-bank that no tree uses
+    foreach (leaf_words[i]) begin
+      claim_addr.push_back(LoadLeaf + 64'(8 * leaf_words[i]));
+      claim_forced.push_back(1'b0);
+      claim_name.push_back($sformatf("leaf write, bank 0 sub-bank 0 word %0d", leaf_words[i]));
+    end
+    claim_run(3, table_, models, a, part, wheel_slots, frames, 3, phase_seen[2], records[2],
+              traffic_end[2]);
+    latency_max[2] = env.board.latency_max[a];
+    claim_check(3, traffic_end[2]);
+
+    // Find the first record of any tenant that moved against run 2, in run 3's cycles. A write
+    // that takes only idle cycles moves nothing.
+    env.log.check(phase_seen[2] == phase_seen[1], "testbench: runs 2 and 3 start at other phases");
+    offset = traffic_end[2] - traffic_end[1];
+    moved_at = traffic_end[2] + 1000;
+    foreach (quiet[t]) begin
+      for (int i = 0; i < env.board.history[t].size() && i < quiet[t].size(); i++) begin
+        ud_tb_rec with_write = env.board.history[t][i];
+        ud_tb_rec without = quiet[t][i];
+        longint unsigned at = without.first_cycle + offset;
+        if (with_write.first_cycle != at || with_write.tdata != without.tdata) begin
+          if (with_write.first_cycle < at) at = with_write.first_cycle;
+          if (at < moved_at) begin
+            moved_at = at;
+            moved_tenant = t;
+          end
+          break;
+        end
+      end
+    end
+
+    // Judge the first write, the only one that meets the traffic of run 2 unchanged
+    first_write = claim_end[0] - longint'(claim_wait[0]);
+    env.log.check(moved_at > first_write, $sformatf(
+                  "testbench: a record moved in cycle %0d, before the first write's W beat in %0d",
+                  moved_at,
+                  first_write
+                  ));
+    if (moved_tenant >= 0)
+      env.log.info($sformatf("run 3: the first record that moved is tenant %0d's, presented in cycle %0d",
+                             moved_tenant, moved_at));
+    else env.log.info("run 3: no record moved against run 2");
+    foreach (claim_wait[k])
+      env.log.info($sformatf("%s: answered %0d cycles after its W beat in cycle %0d", claim_name[k],
+                             claim_wait[k], claim_end[k] - longint'(claim_wait[k])));
+    if (claim_wait[0] < ClaimWait) begin
+      bit moved = moved_tenant >= 0 && moved_at <= claim_end[0] + 64;
+      env.log.check(!moved, $sformatf(
+                    "%s answered %0d cycles after its W beat, and tenant %0d's records move from cycle %0d on, so it took a read cycle of a backlogged tenant before waiting %0d cycles",
+                    claim_name[0],
+                    claim_wait[0],
+                    moved_tenant,
+                    moved_at,
+                    ClaimWait
                     ));
-      void'(compare_runs(a, run + 1, records[0], records[run], worst_step));
-      env.log.info($sformatf(
-                   "run %0d: worst latency of tenant %0d is %0d cycles, %0d alone (targets 24 and alone + 2)",
-                   run + 1,
-                   a,
-                   latency_max[run],
-                   latency_max[0]
-                   ));
-      env.log.check(latency_max[run] <= latency_max[0] + 2, $sformatf(
-                    "run %0d: worst latency of tenant %0d is %0d cycles, more than two above %0d alone",
-                    run + 1,
-                    a,
-                    latency_max[run],
-                    latency_max[0]
+      env.log.check(moved, $sformatf(
+                    "testbench: %s answered %0d cycles after its W beat in an idle cycle of the sub-bank, so the forced claim was not reached",
+                    claim_name[0],
+                    claim_wait[0]
                     ));
     end
-    for (int run = 0; run < 2; run++)
-      env.log.check(latency_max[run] <= LatencyTarget, $sformatf(
-                    "run %0d: worst latency of tenant %0d is %0d cycles, above %0d",
-                    run + 1,
-                    a,
-                    latency_max[run],
-                    LatencyTarget
-                    ));
-    env.log.check(records[0].size() > 200, $sformatf(
-                  "testbench: the latency tenant made only %0d records", records[0].size()));
+
+    // The latency tenant against its run alone
+    begin
+      int seen[2] = '{phase_seen[0], phase_seen[2]};
+      ud_tb_rec runs[2][$];
+      longint worst[2] = '{latency_max[0], latency_max[2]};
+      runs[0] = records[0];
+      runs[1] = records[2];
+      claim_compare(a, 3, seen, runs, worst);
+    end
   endtask
 
   // A later message overtaking one that waits to be queued (DR-2)
