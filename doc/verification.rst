@@ -252,6 +252,13 @@ final line with its pass and fail counts.
        commit starts after the spacing of the previous one, so that its 256
        cycles count from its own W beat, and the test fails when the
        answers meet fewer than 8 of the 16 phases.
+   * - ``release_share``
+     - Top
+     - Eight tenants, each with one full row per bank in its own slot of
+       every eight, at line rate with 64-byte messages, while the host
+       loads the free rows of one of them and one frame closes bad: every
+       record, cancel and counter against the reference model, and no
+       overflow drop
    * - ``onnx-check``
      - Model
      - The reference model's class sums against onnxruntime

@@ -66,6 +66,7 @@ class ud_tb_tests;
       "reset_ports": test_reset_ports();
       "review_load_window": test_review_load_window();
       "review_claim_isolation": test_review_claim_isolation();
+      "release_share": test_release_share();
       default: env.log.error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1188,4 +1189,5 @@ class ud_tb_tests;
   `include "ud_tb_tests_errors.svh"
   `include "ud_tb_tests_closure.svh"
   `include "ud_tb_tests_review.svh"
+  `include "ud_tb_tests_release.svh"
 endclass
