@@ -13,12 +13,14 @@ module ud_formal_queue
     input logic                           slot_i,
     input logic      [1:0][NumFields-1:0] features_i,
     input logic                           flush_i,
-    input logic                           pop_i
+    input logic                           pop_i,
+    input logic      [1:0]                watch_i
 );
 
   localparam int unsigned DropW = $clog2(QueueDepth + 3);
   localparam int unsigned LiveW = QueueW + 4;
   localparam int unsigned Window = 4;
+  localparam int unsigned RankW = QueueW + 1;
 
   logic                                rst_n;
   logic                                started_q = 1'b0;
@@ -40,18 +42,14 @@ module ud_formal_queue
   logic     [      SeqW-1:0]           next_seq_q;
   logic     [      SeqW-1:0]           next_seq;
   logic     [    Window-1:0]           open_q;
-  logic     [    Window-1:0]           open_started;
-  logic     [    Window-1:0]           open_d;
   logic     [           1:0]           start;
   logic     [           1:0]           done;
-  logic     [           1:0][SeqW-1:0] done_age;
 
   // Entries reserved and gone
   logic     [     LiveW-1:0]           live_q;
   logic     [     LiveW-1:0]           dropped_now;
   logic     [     LiveW-1:0]           live_now;
   logic     [           1:0]           reserve_count;
-  logic     [      SeqW-1:0]           horizon_q;
 
   // Overflow of a queue with no other drops
   logic                                clean_q;
@@ -59,7 +57,22 @@ module ud_formal_queue
   logic     [     LiveW-1:0]           room;
   logic     [     LiveW-1:0]           overflow;
   logic     [     LiveW-1:0]           overflow_q;
-  logic     [    QueueW-1:0]           evicted_index;
+
+  // Watched pair, the first picked reservation and one picked after it
+  logic     [           1:0]           watch;
+  logic     [           1:0]           pick_older;
+  logic     [           1:0]           pick_younger;
+  logic                                older_live_q;
+  logic     [    QueueW-1:0]           older_index_q;
+  logic     [      SeqW-1:0]           older_seq_q;
+  logic     [     RankW-1:0]           newer_q;
+  logic                                younger_live_q;
+  logic     [    QueueW-1:0]           younger_index_q;
+  logic     [      SeqW-1:0]           younger_seq_q;
+  logic                                older_left;
+  logic                                younger_left;
+  logic     [     RankW-1:0]           older_rank;
+  logic     [     RankW-1:0]           younger_rank;
 
   // Entries by place and age
   logic     [QueueDepth-1:0][QueueW:0] rank;
@@ -71,11 +84,6 @@ module ud_formal_queue
     assign entry_age[e] = next_seq_q - u_dut.seq_q[e];
     assign arriving[e] = u_dut.valid_q[e] && !u_dut.arrived_q[e];
   end
-
-  // Age from the next start, which orders entries without wrapping
-  function automatic logic [SeqW-1:0] age(logic [SeqW-1:0] seq);
-    return next_seq_q - seq;
-  endfunction
 
   // Stop at a queue deeper than the layout size, where the induction step does not finish
   if (QueueDepth > 8) begin : g_size
@@ -112,29 +120,20 @@ module ud_formal_queue
       .drop_fault_o    (drop_fault)
   );
 
-  // Number the starts in order and track the open messages, newest in bit 0
-  for (genvar l = 0; l < 2; l++) begin : g_lane
-    assign start[l] = lane_i[l].valid && lane_i[l].start;
-    assign done[l] = lane_i[l].valid && lane_i[l].done;
-    assign done_age[l] = next_seq - SeqW'(1) - lane_i[l].seq;
-  end
-
-  assign next_seq = next_seq_q + SeqW'(start[0]) + SeqW'(start[1]);
-
-  always_comb begin
-    open_started = open_q << (32'(start[0]) + 32'(start[1]));
-    if (start[0] && start[1]) begin
-      open_started[1:0] = 2'b11;
-    end else if (start[0] || start[1]) begin
-      open_started[0] = 1'b1;
-    end
-    open_d = open_started;
-    for (int l = 0; l < 2; l++) begin
-      if (done[l] && done_age[l] < SeqW'(Window)) begin
-        open_d[done_age[l][1:0]] = 1'b0;
-      end
-    end
-  end
+  ud_formal_lanes #(
+      .Window(Window)
+  ) u_lanes (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .lane_i        (lane_i),
+      .start_o       (start),
+      .done_o        (done),
+      .done_age_o    (),
+      .next_seq_o    (next_seq_q),
+      .next_seq_d_o  (next_seq),
+      .open_o        (open_q),
+      .open_started_o()
+  );
 
   // Count what is reserved, popped and dropped
   assign reserve_count = 2'(reserve_i[0]) + 2'(reserve_i[1]);
@@ -147,50 +146,73 @@ module ud_formal_queue
       && !(done[0] && lane_i[0].absent != '0) && !(done[1] && lane_i[1].absent != '0);
   assign room = live_now - LiveW'(pop_i) + LiveW'(reserve_count);
   assign overflow = (room > LiveW'(QueueDepth)) ? room - LiveW'(QueueDepth) : '0;
-  assign evicted_index = u_dut.head_q + QueueW'(pop_i) + QueueW'(overflow) - QueueW'(1);
+
+  // Pick the older entry first, then a younger one while the older is queued
+  assign watch = watch_i & reserve_i;
+
+  always_comb begin
+    pick_older   = '0;
+    pick_younger = '0;
+    if (!older_live_q && !younger_live_q) begin
+      if (watch[0]) begin
+        pick_older[0]   = 1'b1;
+        pick_younger[1] = watch[1];
+      end else begin
+        pick_older[1] = watch[1];
+      end
+    end else if (older_live_q && !younger_live_q) begin
+      pick_younger[0] = watch[0];
+      pick_younger[1] = watch[1] && !watch[0];
+    end
+  end
+
+  assign older_left   = older_live_q && u_dut.popped[older_index_q];
+  assign younger_left = younger_live_q && u_dut.popped[younger_index_q];
+  assign older_rank   = rank[older_index_q];
+  assign younger_rank = rank[younger_index_q];
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
-      next_seq_q <= '0;
-      open_q     <= '0;
       live_q     <= '0;
       clean_q    <= 1'b1;
       overflow_q <= '0;
-      horizon_q  <= '1;
     end else begin
-      next_seq_q <= next_seq;
-      open_q     <= open_d;
       live_q     <= live_now - LiveW'(pop_i) + LiveW'(reserve_count);
-      // Move the horizon past every entry that has left
-      if (u_dut.count_q == '0) begin
-        horizon_q <= next_seq_q - SeqW'(1);
-      end else if (clean && overflow != '0) begin
-        horizon_q <= u_dut.seq_q[evicted_index];
-      end else if (pop_i) begin
-        horizon_q <= head_seq;
-      end
       clean_q    <= clean;
       overflow_q <= clean ? overflow : '0;
     end
   end
 
+  // Follow the watched pair and count the reservations behind the older entry
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      older_live_q   <= 1'b0;
+      younger_live_q <= 1'b0;
+      newer_q        <= '0;
+    end else begin
+      if (pick_older != '0) begin
+        older_live_q  <= 1'b1;
+        older_index_q <= u_dut.reserve_index[pick_older[1]];
+        older_seq_q   <= lane_i[pick_older[1]].seq;
+        newer_q       <= RankW'(pick_older[0] && reserve_i[1]);
+      end else begin
+        if (older_left) begin
+          older_live_q <= 1'b0;
+        end
+        newer_q <= newer_q + RankW'(reserve_count);
+      end
+      if (pick_younger != '0) begin
+        younger_live_q  <= 1'b1;
+        younger_index_q <= u_dut.reserve_index[pick_younger[1]];
+        younger_seq_q   <= lane_i[pick_younger[1]].seq;
+      end else if (younger_left) begin
+        younger_live_q <= 1'b0;
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
-      // Parser contract: at most two open messages, each ended once
-      assume (open_d[Window-1:2] == '0);
-      for (int l = 0; l < 2; l++) begin
-        assume (!start[l] || lane_i[l].seq == next_seq_q + SeqW'(l == 1 && start[0]));
-        assume (!done[l] || (done_age[l] < SeqW'(Window) && open_started[done_age[l][1:0]]));
-      end
-      assume (!(done[0] && done[1]) || lane_i[0].seq != lane_i[1].seq);
-
-      // Each lane carries its own message, so a lane never ends the other lane's start
-      assume (!(start[0] && done[1]) || lane_i[0].seq != lane_i[1].seq);
-      assume (!(start[1] && done[0]) || lane_i[0].seq != lane_i[1].seq);
-
-      // No entry waits while 2^30 later messages start
-      assume (age(horizon_q) < SeqW'(1 << 30));
-
       // Tenant contract: reserve at a start, pop a live head, neither while flushing
       for (int l = 0; l < 2; l++) begin
         assume (!reserve_i[l] || (start[l] && !flush_i));
@@ -204,10 +226,32 @@ module ud_formal_queue
       // A full queue drops as many entries as overflow
       p_overflow_count : assert (!clean_q || LiveW'(drop_overflow) == overflow_q);
 
-      // Entries leave in the order they were reserved, so a pop is newer than every entry that
-      // left before it, overflow drops included, and older than the next start
+      // Entries leave in the order they were reserved, and a pop shows the head's own message
       if (Order) begin
-        p_pop_order : assert (!pop_i || (age(head_seq) != '0 && age(head_seq) < age(horizon_q)));
+        p_order : assert (!(younger_left && older_live_q && !older_left));
+        p_pop_older :
+        assert (!(older_live_q && pop_i && u_dut.head_q == older_index_q)
+            || head_seq == older_seq_q);
+        p_pop_younger :
+        assert (!(younger_live_q && pop_i && u_dut.head_q == younger_index_q)
+            || head_seq == younger_seq_q);
+
+        // A full queue drops the oldest, so an entry is dropped for overflow exactly when the
+        // queue holds as many entries behind it
+        p_overflow_oldest :
+        assert (!(older_live_q && u_dut.overflowed[older_index_q])
+            || 32'(newer_q) + 32'(reserve_count) >= QueueDepth);
+        p_newer_bound : assert (!older_live_q || 32'(newer_q) < QueueDepth);
+
+        // Inductive strengthening: the watched entries hold their place and message
+        p_older_entry :
+        assert (!older_live_q || (u_dut.valid_q[older_index_q]
+            && u_dut.seq_q[older_index_q] == older_seq_q
+            && 32'(newer_q) == 32'(u_dut.count_q) - 32'(older_rank) - 1));
+        p_younger_entry :
+        assert (!younger_live_q || (u_dut.valid_q[younger_index_q]
+            && u_dut.seq_q[younger_index_q] == younger_seq_q));
+        p_pair_rank : assert (!(older_live_q && younger_live_q) || older_rank < younger_rank);
       end
 
       // Inductive strengthening: occupancy, ring order and the harness counts agree
@@ -220,10 +264,6 @@ module ud_formal_queue
           && u_dut.count_q <= (QueueW + 1)'(QueueDepth));
       for (int e = 0; e < QueueDepth; e++) begin
         assert (u_dut.valid_q[e] == (rank[e] < u_dut.count_q));
-        if (Order) begin
-          assert (!u_dut.valid_q[e] || (entry_age[e] != '0 && entry_age[e] < age(horizon_q)));
-          assert (!(rank[e] + 1'b1 < u_dut.count_q) || entry_age[(e+1)%QueueDepth] < entry_age[e]);
-        end
 
         // Only the two newest entries can still be arriving, each an open message
         assert (!arriving[e] || (entry_age[e] == SeqW'(1) && open_q[0])

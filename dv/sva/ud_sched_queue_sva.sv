@@ -5,32 +5,43 @@ module ud_sched_queue_sva
 #(
     parameter int unsigned DropW = $clog2(QueueDepth + 3)
 ) (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input ud_msg_t   [      1:0] lane_i,
-    input ud_frame_t             frame_i,
-    input logic      [      1:0] reserve_i,
-    input logic                  flush_i,
-    input logic                  pop_i,
-    input logic      [ SeqW-1:0] head_seq_o,
-    input logic                  live_o,
-    input logic      [DropW-1:0] drop_overflow_o,
-    input logic      [DropW-1:0] drop_truncated_o,
-    input logic      [DropW-1:0] drop_void_o,
-    input logic      [DropW-1:0] drop_fault_o
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input ud_msg_t   [           1:0]             lane_i,
+    input ud_frame_t                              frame_i,
+    input logic      [           1:0]             reserve_i,
+    input logic                                   flush_i,
+    input logic                                   pop_i,
+    input logic      [      SeqW-1:0]             head_seq_o,
+    input logic                                   live_o,
+    input logic      [     DropW-1:0]             drop_overflow_o,
+    input logic      [     DropW-1:0]             drop_truncated_o,
+    input logic      [     DropW-1:0]             drop_void_o,
+    input logic      [     DropW-1:0]             drop_fault_o,
+    input logic      [QueueDepth-1:0]             valid_q,
+    input logic      [QueueDepth-1:0]             popped,
+    input logic      [QueueDepth-1:0]             overflowed,
+    input logic      [           1:0][QueueW-1:0] reserve_index
 );
 
   localparam int unsigned LiveW = QueueW + 4;
 
-  logic [LiveW-1:0] live_q;
-  logic [LiveW-1:0] dropped_now;
-  logic [LiveW-1:0] live_now;
-  logic [LiveW-1:0] room;
-  logic [LiveW-1:0] overflow;
-  logic             clean;
-  logic             clean_q;
-  logic             popped_any_q;
-  logic [ SeqW-1:0] last_pop_q;
+  logic [     LiveW-1:0]           live_q;
+  logic [     LiveW-1:0]           dropped_now;
+  logic [     LiveW-1:0]           live_now;
+  logic [     LiveW-1:0]           room;
+  logic [     LiveW-1:0]           overflow;
+  logic                            clean;
+  logic                            clean_q;
+  logic                            popped_any_q;
+  logic [      SeqW-1:0]           last_pop_q;
+
+  // Entries reserved behind each entry, saturated at the depth
+  logic [QueueDepth-1:0][QueueW:0] newer_q;
+  logic [           1:0]           reserve_count;
+  logic                            leave_in_order;
+  logic                            newest_kept;
+  logic                            newer_bound;
 
   // Count what is reserved, popped and dropped
   assign dropped_now = LiveW'(drop_overflow_o) + LiveW'(drop_truncated_o) + LiveW'(drop_void_o)
@@ -60,6 +71,46 @@ module ud_sched_queue_sva
     end
   end
 
+  assign reserve_count = 2'(reserve_i[0]) + 2'(reserve_i[1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      newer_q <= '0;
+    end else begin
+      for (int e = 0; e < QueueDepth; e++) begin
+        if (reserve_i[0] && reserve_index[0] == QueueW'(e)) begin
+          newer_q[e] <= (QueueW + 1)'(reserve_i[1]);
+        end else if (reserve_i[1] && reserve_index[1] == QueueW'(e)) begin
+          newer_q[e] <= '0;
+        end else if (32'(newer_q[e]) + 32'(reserve_count) >= QueueDepth) begin
+          newer_q[e] <= (QueueW + 1)'(QueueDepth);
+        end else begin
+          newer_q[e] <= newer_q[e] + (QueueW + 1)'(reserve_count);
+        end
+      end
+    end
+  end
+
+  // Compare every pair of entries by the reservations behind them
+  always_comb begin
+    leave_in_order = 1'b1;
+    newest_kept    = 1'b1;
+    newer_bound    = 1'b1;
+    for (int e = 0; e < QueueDepth; e++) begin
+      for (int f = 0; f < QueueDepth; f++) begin
+        if (valid_q[e] && valid_q[f] && (newer_q[f] > newer_q[e]) && popped[e] && !popped[f]) begin
+          leave_in_order = 1'b0;
+        end
+      end
+      if (valid_q[e] && overflowed[e] && (32'(newer_q[e]) + 32'(reserve_count) < QueueDepth)) begin
+        newest_kept = 1'b0;
+      end
+      if (valid_q[e] && (32'(newer_q[e]) >= QueueDepth)) begin
+        newer_bound = 1'b0;
+      end
+    end
+  end
+
   // verilator lint_off SYNCASYNCNET
   a_leaves_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -79,6 +130,14 @@ module ud_sched_queue_sva
       overflow
   ))
   else $error("ud_sched_queue_sva: overflow dropped %0d entries", drop_overflow_o);
+
+  a_leave_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) leave_in_order)
+  else $error("ud_sched_queue_sva: entry left ahead of an older entry");
+
+  a_overflow_newest_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) newest_kept && newer_bound)
+  else $error("ud_sched_queue_sva: overflow dropped an entry with room behind it");
   // verilator lint_on SYNCASYNCNET
 
 endmodule
@@ -98,5 +157,9 @@ bind ud_sched_queue ud_sched_queue_sva #(
     .drop_overflow_o (drop_overflow_o),
     .drop_truncated_o(drop_truncated_o),
     .drop_void_o     (drop_void_o),
-    .drop_fault_o    (drop_fault_o)
+    .drop_fault_o    (drop_fault_o),
+    .valid_q         (valid_q),
+    .popped          (popped),
+    .overflowed      (overflowed),
+    .reserve_index   (reserve_index)
 );
