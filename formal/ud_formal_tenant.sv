@@ -3,7 +3,8 @@
 module ud_formal_tenant
   import ud_pkg::*;
 #(
-    parameter bit Order = 1'b1
+    parameter bit Order = 1'b1,
+    parameter int unsigned Drops = 0
 ) (
     input logic                                                 clk_i,
     input ud_msg_t   [         1:0]                             lane_i,
@@ -30,10 +31,12 @@ module ud_formal_tenant
     input logic                                                 release_i,
     input logic      [    CtxW-1:0]                             release_ctx_i,
     input logic                                                 out_credit_i,
-    input logic                                                 fault_ack_i
+    input logic                                                 fault_ack_i,
+    input logic      [         1:0]                             watch_i
 );
 
   localparam int unsigned Window = 4;
+  localparam int unsigned TallyW = 6;
 
   logic                                       rst_n;
   logic                                       started_q = 1'b0;
@@ -46,13 +49,7 @@ module ud_formal_tenant
 
   // Messages as the parser numbers them
   logic      [       SeqW-1:0]                next_seq_q;
-  logic      [       SeqW-1:0]                next_seq;
-  logic      [     Window-1:0]                open_q;
-  logic      [     Window-1:0]                open_started;
-  logic      [     Window-1:0]                open_d;
-  logic      [            1:0]                start;
   logic      [            1:0]                done;
-  logic      [            1:0][     SeqW-1:0] done_age;
 
   // Contexts in scoring and the last admission
   logic      [NumContexts-1:0]                scoring_q;
@@ -64,6 +61,24 @@ module ud_formal_tenant
   logic      [NumContexts-1:0]                slot_q;
   logic      [NumContexts-1:0]                busy_q;
   ud_desc_t  [            1:0]                desc_q;
+
+  // Watched message, followed from its start until it is scored or dropped
+  logic      [            1:0]                watch;
+  logic                                       watch_lane;
+  logic                                       watch_taken_q;
+  logic                                       waiting_q;
+  logic                                       queued_q;
+  logic      [     QueueW-1:0]                entry_q;
+  logic      [       CtxW-1:0]                ctx_q;
+  logic      [       SeqW-1:0]                watched_seq_q;
+  logic                                       popped;
+  logic                                       scored;
+
+  // Outcomes counted at the ports, and those owed ahead of the watched message
+  logic      [            3:0]                drop_pulse;
+  logic      [     TallyW-1:0]                subscribed_q;
+  logic      [     TallyW-1:0]                outcomes_q;
+  logic      [     TallyW-1:0]                ahead_q;
 
   // Reset for the first cycle only
   always_ff @(posedge clk_i) started_q <= 1'b1;
@@ -115,34 +130,76 @@ module ud_formal_tenant
       .backlogged_o    (),
       .slot_busy_o     (),
       .subscribed_o    (),
-      .drop_overflow_o (),
-      .drop_truncated_o(),
-      .drop_void_o     (),
-      .drop_fault_o    (),
+      .drop_overflow_o (drop_pulse[0]),
+      .drop_truncated_o(drop_pulse[1]),
+      .drop_void_o     (drop_pulse[2]),
+      .drop_fault_o    (drop_pulse[3]),
       .fault_o         (),
       .fault_addr_o    ()
   );
 
-  // Number the starts in order and track the open messages, newest in bit 0
-  for (genvar l = 0; l < 2; l++) begin : g_lane
-    assign start[l] = lane_i[l].valid && lane_i[l].start;
-    assign done[l] = lane_i[l].valid && lane_i[l].done;
-    assign done_age[l] = next_seq - SeqW'(1) - lane_i[l].seq;
+  ud_formal_lanes #(
+      .Window(Window)
+  ) u_lanes (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .lane_i        (lane_i),
+      .start_o       (),
+      .done_o        (done),
+      .done_age_o    (),
+      .next_seq_o    (next_seq_q),
+      .next_seq_d_o  (),
+      .open_o        (),
+      .open_started_o()
+  );
+
+  // Watch one subscribed message of the run
+  assign watch = watch_i & u_dut.wanted & {2{!watch_taken_q}};
+  assign watch_lane = !watch[0];
+  assign popped = u_dut.refill && (u_dut.u_queue.head_q == entry_q);
+  assign scored = admit_i && (score_tag.ctx == ctx_q);
+
+  // Count subscribed starts, scored messages and drop pulses
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      subscribed_q <= '0;
+      outcomes_q   <= '0;
+    end else begin
+      subscribed_q <= subscribed_q + TallyW'(u_dut.wanted[0]) + TallyW'(u_dut.wanted[1]);
+      outcomes_q   <= outcomes_q + TallyW'(admit_i) + TallyW'($countones(drop_pulse));
+    end
   end
 
-  assign next_seq = next_seq_q + SeqW'(start[0]) + SeqW'(start[1]);
-
-  always_comb begin
-    open_started = open_q << (32'(start[0]) + 32'(start[1]));
-    if (start[0] && start[1]) begin
-      open_started[1:0] = 2'b11;
-    end else if (start[0] || start[1]) begin
-      open_started[0] = 1'b1;
-    end
-    open_d = open_started;
-    for (int l = 0; l < 2; l++) begin
-      if (done[l] && done_age[l] < SeqW'(Window)) begin
-        open_d[done_age[l][1:0]] = 1'b0;
+  // Follow the watched message into the queue or a context until it is scored or dropped
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      watch_taken_q <= 1'b0;
+      waiting_q     <= 1'b0;
+    end else if (watch != '0) begin
+      watch_taken_q <= 1'b1;
+      watched_seq_q <= lane_i[watch_lane].seq;
+      ahead_q       <= subscribed_q + TallyW'(watch_lane && u_dut.wanted[0]);
+      if (u_dut.bind_lane[watch_lane]) begin
+        queued_q  <= 1'b0;
+        ctx_q     <= u_dut.free_ctx;
+        waiting_q <= !u_dut.drop_d[u_dut.free_ctx];
+      end else begin
+        queued_q <= 1'b1;
+        entry_q <= u_dut.u_queue.reserve_index[watch_lane];
+        waiting_q <= u_dut.reserve[watch_lane]
+            && !u_dut.u_queue.dropped_d[u_dut.u_queue.reserve_index[watch_lane]];
+      end
+    end else if (waiting_q && queued_q) begin
+      if (popped) begin
+        queued_q  <= 1'b0;
+        ctx_q     <= u_dut.free_ctx;
+        waiting_q <= !u_dut.drop_d[u_dut.free_ctx];
+      end else if (u_dut.u_queue.popped[entry_q] || u_dut.u_queue.dropped_d[entry_q]) begin
+        waiting_q <= 1'b0;
+      end
+    end else if (waiting_q) begin
+      if (scored || u_dut.drop_d[ctx_q]) begin
+        waiting_q <= 1'b0;
       end
     end
   end
@@ -150,15 +207,11 @@ module ud_formal_tenant
   // Track admissions, releases and the identity each busy context held a cycle ago
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
-      next_seq_q     <= '0;
-      open_q         <= '0;
       scoring_q      <= '0;
       admitted_any_q <= 1'b0;
       admitted_seq_q <= '0;
       busy_q         <= '0;
     end else begin
-      next_seq_q <= next_seq;
-      open_q     <= open_d;
       if (release_i) begin
         scoring_q[release_ctx_i] <= 1'b0;
       end
@@ -178,16 +231,6 @@ module ud_formal_tenant
 
   always_comb begin
     if (rst_n) begin
-      // Parser contract: at most two open messages, each ended once
-      assume (open_d[Window-1:2] == '0);
-      for (int l = 0; l < 2; l++) begin
-        assume (!start[l] || lane_i[l].seq == next_seq_q + SeqW'(l == 1 && start[0]));
-        assume (!done[l] || (done_age[l] < SeqW'(Window) && open_started[done_age[l][1:0]]));
-      end
-      assume (!(done[0] && done[1]) || lane_i[0].seq != lane_i[1].seq);
-      assume (!(start[0] && done[1]) || lane_i[0].seq != lane_i[1].seq);
-      assume (!(start[1] && done[0]) || lane_i[0].seq != lane_i[1].seq);
-
       // A field that ends absent never landed
       for (int l = 0; l < 2; l++) begin
         assume (!done[l] || (lane_i[l].absent & lane_i[l].vec.landed) == '0);
@@ -245,6 +288,25 @@ module ud_formal_tenant
         assert (!(admit_i && admitted_any_q)
             || (score_tag.seq - admitted_seq_q != '0
             && next_seq_q - score_tag.seq < next_seq_q - admitted_seq_q));
+      end
+
+      // A message reaches scoring only after every older message was scored or dropped
+      if (Drops == 2) begin
+        p_counted_in_order : assert (!(waiting_q && !queued_q && scored) || outcomes_q == ahead_q);
+      end
+
+      if (Drops != 0) begin
+        p_admit_after_drops :
+        assert (!(admit_i && waiting_q && !(!queued_q && scored))
+            || next_seq_q - score_tag.seq > next_seq_q - watched_seq_q);
+
+        // The harness follows the watched message through the queue and the contexts
+        p_watched_entry :
+        assert (!(waiting_q && queued_q) || (u_dut.u_queue.valid_q[entry_q]
+            && !u_dut.u_queue.dropped_q[entry_q] && u_dut.u_queue.seq_q[entry_q] == watched_seq_q));
+        p_watched_context :
+        assert (!(waiting_q && !queued_q) || (u_dut.busy_q[ctx_q] && !u_dut.admitted_q[ctx_q]
+            && !u_dut.drop_q[ctx_q] && u_dut.seq_q[ctx_q] == watched_seq_q));
       end
     end
   end

@@ -18,13 +18,21 @@ module ud_sched_tenant_sva
     input logic [NumContexts-1:0]                slot_q,
     input logic [NumContexts-1:0][     SeqW-1:0] seq_q,
     input logic [NumContexts-1:0][FrameTagW-1:0] frame_tag_q,
-    input logic [NumContexts-1:0][   MsgNoW-1:0] msg_no_q
+    input logic [NumContexts-1:0][   MsgNoW-1:0] msg_no_q,
+    input logic [NumContexts-1:0]                admitted_q,
+    input logic [NumContexts-1:0]                drop_q,
+    input logic [NumContexts-1:0]                drop_d,
+    input logic [ QueueDepth-1:0]                entry_valid_q,
+    input logic [ QueueDepth-1:0]                entry_dropped_q,
+    input logic [ QueueDepth-1:0]                entry_dropped_d,
+    input logic [ QueueDepth-1:0][     SeqW-1:0] entry_seq_q
 );
 
   logic [NumContexts-1:0] scoring_q;
   logic                   admitted_any_q;
   logic [       SeqW-1:0] admitted_seq_q;
   logic [       SeqW-1:0] seq_step;
+  logic                   older_waiting;
 
   // Track the contexts in scoring and the last admission
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -46,6 +54,25 @@ module ud_sched_tenant_sva
 
   // Sequence numbers wrap, so order them by the sign of the difference
   assign seq_step = score_seq_i - admitted_seq_q;
+
+  // Find messages older than the one offered for scoring that are neither scored nor dropped
+  always_comb begin
+    older_waiting = 1'b0;
+    for (int k = 0; k < NumContexts; k++) begin
+      if (busy_q[k] && !admitted_q[k] && !drop_q[k] && !drop_d[k] && $signed(
+              score_seq_i - seq_q[k]
+          ) > 0) begin
+        older_waiting = 1'b1;
+      end
+    end
+    for (int e = 0; e < QueueDepth; e++) begin
+      if (entry_valid_q[e] && !entry_dropped_q[e] && !entry_dropped_d[e] && $signed(
+              score_seq_i - entry_seq_q[e]
+          ) > 0) begin
+        older_waiting = 1'b1;
+      end
+    end
+  end
 
   // verilator lint_off SYNCASYNCNET
   a_bind_free :
@@ -71,6 +98,15 @@ module ud_sched_tenant_sva
         admitted_seq_q
     );
 
+  a_admit_after_drops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit_i |-> !older_waiting)
+  else
+    $error(
+        "ud_sched_tenant_sva %0d: message %0d scored while an older message waits",
+        Tenant,
+        score_seq_i
+    );
+
   for (genvar k = 0; k < NumContexts; k++) begin : g_ctx
     a_identity :
     assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q[k] |=> !busy_q[k] || ($stable(
@@ -91,18 +127,25 @@ endmodule
 bind ud_sched_tenant ud_sched_tenant_sva #(
     .Tenant(Tenant)
 ) u_sched_tenant_sva (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .alloc_valid_i(alloc_o.valid),
-    .alloc_ctx_i  (alloc_o.ctx),
-    .admit_i      (admit_i),
-    .release_i    (release_i),
-    .release_ctx_i(release_ctx_i),
-    .score_ctx_i  (score_tag_o.ctx),
-    .score_seq_i  (score_tag_o.seq),
-    .busy_q       (busy_q),
-    .slot_q       (slot_q),
-    .seq_q        (seq_q),
-    .frame_tag_q  (frame_tag_q),
-    .msg_no_q     (msg_no_q)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .alloc_valid_i  (alloc_o.valid),
+    .alloc_ctx_i    (alloc_o.ctx),
+    .admit_i        (admit_i),
+    .release_i      (release_i),
+    .release_ctx_i  (release_ctx_i),
+    .score_ctx_i    (score_tag_o.ctx),
+    .score_seq_i    (score_tag_o.seq),
+    .busy_q         (busy_q),
+    .slot_q         (slot_q),
+    .seq_q          (seq_q),
+    .frame_tag_q    (frame_tag_q),
+    .msg_no_q       (msg_no_q),
+    .admitted_q     (admitted_q),
+    .drop_q         (drop_q),
+    .drop_d         (drop_d),
+    .entry_valid_q  (u_queue.valid_q),
+    .entry_dropped_q(u_queue.dropped_q),
+    .entry_dropped_d(u_queue.dropped_d),
+    .entry_seq_q    (u_queue.seq_q)
 );
