@@ -9,3 +9,4 @@ dv/sva/ud_cmp_bank_sva.sv
 dv/sva/ud_egress_sva.sv
 dv/sva/ud_cmp_claim_sva.sv
 dv/sva/ud_sched_tenant_sva.sv
+dv/sva/ud_score_leaf_sva.sv

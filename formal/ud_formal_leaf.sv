@@ -1,0 +1,139 @@
+// Host leaf write progress proof
+
+module ud_formal_leaf
+  import ud_pkg::*;
+#(
+    parameter int unsigned WaitBound  = 256,
+    parameter int unsigned Spacing    = 63,
+    parameter int unsigned WriteBound = Spacing + WaitBound
+) (
+    input logic                                             clk_i,
+    input ud_score_req_t                                    score_req_i,
+    input ud_tenant_cfg_t [NumTenants-1:0]                  tenant_cfg_i,
+    input ud_desc_t       [NumTenants-1:0][            1:0] desc_i,
+    input ud_frame_t                                        frame_i,
+    input ud_tree_wr_t                                      tree_wr_i,
+    input ud_leaf_wr_t                                      leaf_wr_i,
+    input ud_exit_rsp_t   [  NumBanks-1:0][NumSubBanks-1:0] exit_rsp_i
+);
+
+  localparam int unsigned TallyW = 10;
+  localparam int unsigned SpacingW = 6;
+
+  logic                          rst_n;
+  logic                          started_q = 1'b0;
+  ud_tenant_cfg_t                tenant_cfg       [NumTenants];
+  ud_desc_t                      desc             [NumTenants] [          2];
+  ud_exit_rsp_t                  exit_rsp         [  NumBanks] [NumSubBanks];
+  logic                          score_ready;
+  logic                          leaf_wr_ready;
+  ud_sums_t                      sums;
+  ud_fault_t                     fault;
+
+  // Host write waits
+  logic                          pending;
+  logic                          lost;
+  logic                          claim_q;
+  logic                          claimed_q;
+  logic           [  TallyW-1:0] pending_q;
+  logic           [  TallyW-1:0] lost_q;
+  ud_leaf_wr_t                   leaf_wr_q;
+  logic                          target_busy;
+  logic           [SpacingW-1:0] spacing;
+
+  // Reset for the first cycle only
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  assign rst_n = started_q;
+
+  for (genvar t = 0; t < NumTenants; t++) begin : g_tenant
+    assign tenant_cfg[t] = tenant_cfg_i[t];
+    assign desc[t][0] = desc_i[t][0];
+    assign desc[t][1] = desc_i[t][1];
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    for (genvar h = 0; h < NumSubBanks; h++) begin : g_sub
+      assign exit_rsp[b][h] = exit_rsp_i[b][h];
+    end
+  end
+
+  // Every tenant is backlogged
+  ud_score u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .score_req_i    (score_req_i),
+      .score_ready_o  (score_ready),
+      .tenant_cfg_i   (tenant_cfg),
+      .desc_i         (desc),
+      .backlogged_i   ('1),
+      .frame_i        (frame_i),
+      .tree_wr_i      (tree_wr_i),
+      .leaf_wr_i      (leaf_wr_i),
+      .leaf_wr_ready_o(leaf_wr_ready),
+      .exit_req_o     (),
+      .exit_rsp_i     (exit_rsp),
+      .sums_o         (sums),
+      .fault_o        (fault)
+  );
+
+  // A cycle is lost when the spacing allows the write and a tenant read holds its sub-bank
+  assign pending = leaf_wr_i.valid;
+  assign spacing = u_dut.spacing_q;
+  assign lost = pending && !leaf_wr_ready && (spacing == '0);
+  assign target_busy = u_dut.exit_valid_q[leaf_wr_i.bank][leaf_wr_i.sub];
+
+  // Count the cycles a host write waits, and those it loses
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      claim_q   <= 1'b0;
+      claimed_q <= 1'b0;
+      pending_q <= '0;
+      lost_q    <= '0;
+    end else begin
+      claim_q <= u_dut.claim;
+      if (!pending || leaf_wr_ready) begin
+        claimed_q <= 1'b0;
+        pending_q <= '0;
+        lost_q    <= '0;
+      end else begin
+        claimed_q <= claimed_q || u_dut.claim;
+        pending_q <= pending_q + 1'b1;
+        if (lost) begin
+          lost_q <= lost_q + 1'b1;
+        end
+      end
+    end
+    leaf_wr_q <= leaf_wr_i;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // A write request holds until it is taken
+      assume (!(started_q && pending_q != '0) || leaf_wr_i == leaf_wr_q);
+
+      // No tenant owns a wheel slot, so no admission is urgent
+      assume (!score_req_i.valid || !score_req_i.urgent);
+
+      // A host write loses at most 256 cycles to tenant reads, so it is taken within 319 cycles
+      p_lost : assert (lost_q <= TallyW'(WaitBound));
+      p_write_bound : assert (pending_q <= TallyW'(WriteBound));
+
+      // A claim frees the sub-bank for the write two cycles later, so at most two cycles are lost
+      p_lost_two : assert (lost_q <= TallyW'(2));
+
+      // Inductive strengthening: the waits follow the spacing counter, and a claim stops the
+      // next read of its sub-bank
+      p_no_urgent : assert ((u_dut.job_valid_q & u_dut.job_urgent_q) == '0);
+      p_waits :
+      assert (pending_q >= lost_q && (claimed_q
+          || pending_q - lost_q <= TallyW'(Spacing) - TallyW'(spacing)));
+      p_claim :
+      assert (!claim_q || (pending && claimed_q && !target_busy
+          && spacing == SpacingW'(Spacing) && pending_q - lost_q <= TallyW'(Spacing)));
+      p_claimed : assert (!claimed_q || claim_q || (pending && leaf_wr_ready));
+      p_lost_late : assert (lost_q == '0 || spacing == '0 || claimed_q);
+      p_idle : assert (pending_q != '0 || lost_q == '0);
+    end
+  end
+
+endmodule
