@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run every SymbiYosys proof under formal/ and fail unless each one passes
+# Run every SymbiYosys proof under formal/ and fail unless each one passes or is a listed known issue
 set -uo pipefail
 
 out=${1:?output folder}
