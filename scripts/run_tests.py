@@ -151,7 +151,10 @@ def main():
     # Report known issues
     for issue in sorted(known_seen):
         print(f"test: known failure {issue}: {known[issue]}")
+    # Leave the formal jobs of the list to make formal
     for issue in sorted(set(known) - known_seen):
+        if issue.startswith("ud_formal_"):
+            continue
         print(f"test: known issue {issue} did not fail in this run; remove it from {args.known}")
     print("test: times " + ", ".join(f"{name} {elapsed:.0f} s" for name, elapsed in timing))
     if failures:
