@@ -120,16 +120,24 @@ takes its place, and the freed port loads the following context once its
 last grant is two cycles old, so a row always reads the vector of its
 own context.
 
-A row window holds the head row and the row after it, with their feature
-masks. The two windows of a tenant share one read of each bank's row
-table per cycle. A load takes the read first, then the port that the bank
-serves, then the other port. A load always reads the head row at once,
-and a window refills in the cycle of its grant, so the served port can
-take a grant every cycle. Only when a load takes the read in the cycle
-that empties the served port's window is that port's next row ready a
-cycle later. A window that was loaded, or bound in the cycle after its
-prefetch, holds one row while it is granted every cycle, so the next load
-of the other port costs it a cycle.
+A row window holds up to three row masks in a ring, the head row and
+the two after it. The two windows of a tenant share one read of each
+bank's row table per cycle. A load takes the read first, then the port
+that the bank serves, then the other port. A load always reads the head
+row at once, and a window refills whenever a slot is free, so the served
+port can take a grant every cycle. Only when a load takes the read in
+the cycle that empties the served port's window is that port's next row
+ready a cycle later. A window that was loaded, or bound in the cycle
+after its prefetch, holds one row while it is granted every cycle, so
+the next load of the other port costs it a cycle.
+
+A grant is not applied to the window in its own cycle. The window
+registers the pop and retires the head in the next cycle, and until then
+it presents the row after the head, its count less one and its head row
+number plus one. The grant comes from a bank arbiter that reads the
+ready bits of every tenant, so this keeps the path from one tenant's
+readiness through the arbiter to another tenant's window to a single
+flop.
 
 A message bound while the tenant is idle issues from the prefetched
 window in its bind cycle. A message bound while another context still

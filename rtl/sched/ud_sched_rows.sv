@@ -32,23 +32,34 @@ module ud_sched_rows
 
   // A prefix grant made in cycle x merges in cycle x+3
   localparam int unsigned PrefixDelay = 3;
+  // Two rows ahead of the one being granted
+  localparam int unsigned WindowDepth = 3;
+  localparam int unsigned FillW = $clog2(WindowDepth + 1);
 
-  logic [NumBanks-1:0][RowCountW-1:0] rows_left_q;
+  typedef logic [WindowDepth-1:0] slot_sel_t;
+
   logic [NumBanks-1:0] last_resolved;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    logic [RowCountW-1:0] rows_left_d;
+    slot_sel_t head_q, head_d;
+    logic [FillW-1:0] count_q, count_d;
+    logic popped_q;
     logic [RowW-1:0] head_row_q, head_row_d;
     logic [RowW-1:0] fetch_row_q, fetch_row_d;
     logic [RowCountW-1:0] fetch_left_q, fetch_left_d;
-    logic head_valid_q, head_valid_d;
-    logic head_bad_q, head_bad_d;
-    logic [NumFields-1:0] head_mask_q, head_mask_d;
-    logic next_valid_q, next_valid_d;
-    logic next_bad_q, next_bad_d;
-    logic [NumFields-1:0] next_mask_q, next_mask_d;
     logic tried_q, tried_d;
     logic [PrefixDelay-1:0] flight_q, flight_d;
+    logic [WindowDepth-1:0][NumFields-1:0] slot_mask_q;
+    logic [WindowDepth-1:0] slot_bad_q;
+    slot_sel_t head;
+    slot_sel_t tail;
+    slot_sel_t write;
+    logic [FillW-1:0] count;
+    logic head_valid;
+    logic head_bad;
+    logic [NumFields-1:0] head_mask;
+    logic tried;
+    logic [PrefixDelay-1:0] flight;
     logic [NumFields-1:0] fetch_mask;
     logic context_ready;
     logic context_prefix;
@@ -59,6 +70,24 @@ module ud_sched_rows
     logic push;
     logic pop;
 
+    // Retire a popped head one cycle late. The grant comes from the bank arbiters, whose inputs
+    // are every tenant's ready bits, so it is only registered here and the window state follows
+    // from popped_q in the next cycle.
+    assign head = popped_q ? {head_q[WindowDepth-2:0], head_q[WindowDepth-1]} : head_q;
+    assign count = count_q - FillW'(popped_q);
+    assign tried = tried_q && !popped_q;
+    assign flight = popped_q ? '0 : flight_q;
+    assign head_valid = count != '0;
+
+    always_comb begin
+      head_mask = '0;
+      head_bad  = 1'b0;
+      for (int i = 0; i < WindowDepth; i++) begin
+        head_mask |= head[i] ? slot_mask_q[i] : '0;
+        head_bad |= head[i] && slot_bad_q[i];
+      end
+    end
+
     // Ask for one row mask a cycle. The table read is shared with the other port, and a load
     // always gets it.
     assign fetch_addr_o[b] = load_i ? load_rows_i[b].first : fetch_row_q;
@@ -67,118 +96,102 @@ module ud_sched_rows
     assign fetch_bad = |(fetch_mask & ~features_i);
 
     // Retire the head on its full grant or when its prefix pass merges resolved
-    assign resolve = flight_q[PrefixDelay-1] && resolved_i[b];
+    assign resolve = flight[PrefixDelay-1] && resolved_i[b];
     assign pop = grant_i[b] || resolve;
-    assign push = fetch_take_i[b] && (fetch_left_q != '0) && !(next_valid_q && !pop);
 
-    // Shift the two-row window and refill it
+    // Refill while a slot is free, whether or not the head goes this cycle
+    assign push = fetch_take_i[b] && (fetch_left_q != '0) && (count != FillW'(WindowDepth));
+
     always_comb begin
-      rows_left_d  = rows_left_q[b];
-      head_row_d   = head_row_q;
+      case (count)
+        FillW'(0): tail = head;
+        FillW'(1): tail = {head[WindowDepth-2:0], head[WindowDepth-1]};
+        default:   tail = {head[WindowDepth-3:0], head[WindowDepth-1:WindowDepth-2]};
+      endcase
+    end
+
+    assign write = load_i ? slot_sel_t'(1) : (push ? tail : '0);
+
+    // Advance the window
+    always_comb begin
+      head_d       = head;
+      count_d      = count + FillW'(push);
+      head_row_d   = head_row_q + RowW'(popped_q);
       fetch_row_d  = fetch_row_q;
       fetch_left_d = fetch_left_q;
-      head_valid_d = head_valid_q;
-      head_bad_d   = head_bad_q;
-      head_mask_d  = head_mask_q;
-      next_valid_d = next_valid_q;
-      next_bad_d   = next_bad_q;
-      next_mask_d  = next_mask_q;
-      tried_d      = tried_q || prefix_grant_i[b];
-      flight_d     = {flight_q[PrefixDelay-2:0], prefix_grant_i[b]};
+      tried_d      = tried || prefix_grant_i[b];
+      flight_d     = {flight[PrefixDelay-2:0], prefix_grant_i[b]};
 
       if (load_i) begin
-        rows_left_d  = load_rows_i[b].count;
+        head_d       = slot_sel_t'(1);
+        count_d      = FillW'(load_rows_i[b].count != '0);
         head_row_d   = load_rows_i[b].first;
-        head_valid_d = load_rows_i[b].count != '0;
-        head_mask_d  = fetch_mask;
-        head_bad_d   = fetch_bad;
-        next_valid_d = 1'b0;
         fetch_row_d  = load_rows_i[b].first + RowW'(1);
         fetch_left_d = (load_rows_i[b].count != '0) ? load_rows_i[b].count - RowCountW'(1) : '0;
         tried_d      = 1'b0;
         flight_d     = '0;
-      end else begin
-        if (pop) begin
-          rows_left_d  = rows_left_q[b] - RowCountW'(1);
-          head_row_d   = head_row_q + RowW'(1);
-          head_valid_d = next_valid_q;
-          head_bad_d   = next_bad_q;
-          head_mask_d  = next_mask_q;
-          next_valid_d = 1'b0;
-          tried_d      = 1'b0;
-          flight_d     = '0;
-        end
-        if (push) begin
-          fetch_row_d  = fetch_row_q + RowW'(1);
-          fetch_left_d = fetch_left_q - RowCountW'(1);
-          if (!head_valid_d) begin
-            head_valid_d = 1'b1;
-            head_bad_d   = fetch_bad;
-            head_mask_d  = fetch_mask;
-          end else begin
-            next_valid_d = 1'b1;
-            next_bad_d   = fetch_bad;
-            next_mask_d  = fetch_mask;
-          end
-        end
+      end else if (push) begin
+        fetch_row_d  = fetch_row_q + RowW'(1);
+        fetch_left_d = fetch_left_q - RowCountW'(1);
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        rows_left_q[b] <= '0;
-        head_row_q     <= '0;
-        fetch_row_q    <= '0;
-        fetch_left_q   <= '0;
-        head_valid_q   <= 1'b0;
-        head_bad_q     <= 1'b0;
-        next_valid_q   <= 1'b0;
-        tried_q        <= 1'b0;
-        flight_q       <= '0;
+        head_q       <= slot_sel_t'(1);
+        count_q      <= '0;
+        popped_q     <= 1'b0;
+        head_row_q   <= '0;
+        fetch_row_q  <= '0;
+        fetch_left_q <= '0;
+        tried_q      <= 1'b0;
+        flight_q     <= '0;
       end else begin
-        rows_left_q[b] <= rows_left_d;
-        head_row_q     <= head_row_d;
-        fetch_row_q    <= fetch_row_d;
-        fetch_left_q   <= fetch_left_d;
-        head_valid_q   <= head_valid_d;
-        head_bad_q     <= head_bad_d;
-        next_valid_q   <= next_valid_d;
-        tried_q        <= tried_d;
-        flight_q       <= flight_d;
+        head_q       <= head_d;
+        count_q      <= count_d;
+        popped_q     <= pop && !load_i;
+        head_row_q   <= head_row_d;
+        fetch_row_q  <= fetch_row_d;
+        fetch_left_q <= fetch_left_d;
+        tried_q      <= tried_d;
+        flight_q     <= flight_d;
       end
     end
 
-    // The look-ahead row is qualified by its valid bit
-    always_ff @(posedge clk_i) begin
-      head_mask_q <= head_mask_d;
-      next_mask_q <= next_mask_d;
-      next_bad_q  <= next_bad_d;
+    // Row masks are qualified by the count
+    for (genvar i = 0; i < WindowDepth; i++) begin : g_slot
+      always_ff @(posedge clk_i) begin
+        if (write[i]) begin
+          slot_mask_q[i] <= fetch_mask;
+          slot_bad_q[i]  <= fetch_bad;
+        end
+      end
     end
 
     // Test the head row against the landed fields of its context and of both lanes. A message
     // bound this cycle takes its lane's result last, to keep the bind decode off the field tests.
-    assign context_ready = active_i && head_valid_q && !head_bad_q
-        && ((head_mask_q & ~landed_i) == '0);
+    assign context_ready = active_i && head_valid && !head_bad && ((head_mask & ~landed_i) == '0);
     for (genvar l = 0; l < 2; l++) begin : g_fresh
-      assign fresh_ready[l]  = (head_mask_q & ~fresh_landed_i[l]) == '0;
-      assign fresh_prefix[l] = (head_mask_q & ~(fresh_landed_i[l] | fresh_partial_i[l])) == '0;
+      assign fresh_ready[l]  = (head_mask & ~fresh_landed_i[l]) == '0;
+      assign fresh_prefix[l] = (head_mask & ~(fresh_landed_i[l] | fresh_partial_i[l])) == '0;
     end
 
-    assign ready_o[b] = fresh_i[0] ? head_valid_q && !head_bad_q && fresh_ready[0]
-                      : fresh_i[1] ? head_valid_q && !head_bad_q && fresh_ready[1] : context_ready;
+    assign ready_o[b] = fresh_i[0] ? head_valid && !head_bad && fresh_ready[0]
+                      : fresh_i[1] ? head_valid && !head_bad && fresh_ready[1] : context_ready;
 
     // Offer one prefix pass per head row once every field it reads has at least its leading bytes.
     // The arbiter masks it with the ready bit, which keeps a second field reduction off this path.
-    assign context_prefix = active_i && head_valid_q && !head_bad_q && !tried_q
-        && ((head_mask_q & ~(landed_i | partial_i)) == '0);
-    assign prefix_ready_o[b] = fresh_i[0] ? head_valid_q && !head_bad_q && !tried_q && fresh_prefix[0]
-                             : fresh_i[1] ? head_valid_q && !head_bad_q && !tried_q && fresh_prefix[1]
+    assign context_prefix = active_i && head_valid && !head_bad && !tried
+        && ((head_mask & ~(landed_i | partial_i)) == '0);
+    assign prefix_ready_o[b] = fresh_i[0] ? head_valid && !head_bad && !tried && fresh_prefix[0]
+                             : fresh_i[1] ? head_valid && !head_bad && !tried && fresh_prefix[1]
                                           : context_prefix;
 
-    assign head_row_o[b] = head_row_q;
-    assign left_o[b] = rows_left_q[b] != '0;
-    assign bad_o[b] = head_valid_q && head_bad_q;
-    assign last_resolved[b] = !left_o[b] || (resolve && (rows_left_q[b] == RowCountW'(1)));
+    assign head_row_o[b] = head_row_q + RowW'(popped_q);
+    assign left_o[b] = (fetch_left_q != '0) || head_valid;
+    assign bad_o[b] = head_valid && head_bad;
+    assign last_resolved[b] = !left_o[b]
+        || (resolve && (fetch_left_q == '0) && (count == FillW'(1)));
 
 `ifndef SYNTHESIS
     a_pop_ready :
@@ -195,7 +208,7 @@ module ud_sched_rows
     else $error("ud_sched_rows: load on bank %0d without the table read", b);
 
     a_resolve_head :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) resolve |-> head_valid_q && tried_q)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) resolve |-> head_valid && tried)
     else $error("ud_sched_rows: prefix result on bank %0d without its head row", b);
 
     a_one_prefix :
@@ -203,9 +216,9 @@ module ud_sched_rows
     else $error("ud_sched_rows: two prefix passes of one head row on bank %0d", b);
 
     a_window :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (rows_left_q[b] == fetch_left_q + RowCountW'(head_valid_q) + RowCountW'(next_valid_q))
-        && (!next_valid_q || head_valid_q))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(
+        head_q
+    ) && (!popped_q || (count_q != '0)))
     else $error("ud_sched_rows: row window of bank %0d out of step", b);
 `endif
   end
