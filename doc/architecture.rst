@@ -122,14 +122,13 @@ own context.
 
 A row window holds up to three row masks in a ring, the head row and
 the two after it. The two windows of a tenant share one read of each
-bank's row table per cycle. A load takes the read first, then the port
-that the bank serves, then the other port. A load always reads the head
-row at once, and a window refills whenever a slot is free, so the served
-port can take a grant every cycle. Only when a load takes the read in
-the cycle that empties the served port's window is that port's next row
-ready a cycle later. A window that was loaded, or bound in the cycle
-after its prefetch, holds one row while it is granted every cycle, so
-the next load of the other port costs it a cycle.
+bank's row table per cycle. The port that the bank serves takes the read
+first while its window holds fewer than two rows and it has rows left to
+fetch. A load comes next, then the served port, then the other port. A
+load empties its windows. Each bank's first row is read in the load
+cycle if the load gets that bank's read, and in a later cycle otherwise.
+A window refills whenever a slot is free, so the served port can take a
+grant every cycle, and a load of the other port never empties it.
 
 A grant is not applied to the window in its own cycle. The window
 registers the pop and retires the head in the next cycle, and until then
@@ -142,8 +141,8 @@ flop.
 A message bound while the tenant is idle issues from the prefetched
 window in its bind cycle. A message bound while another context still
 holds a port is loaded in the next cycle, so its first row is granted two
-cycles after the bind at the earliest. The ``bubble_one_beat`` and
-``bubble_one_beat_pairs`` unit tests show both delays.
+cycles after the bind at the earliest. The ``bubble_one_beat`` unit test
+shows this delay.
 
 A context that ends without finishing (dropped as truncated, void or
 faulted) stays allocated until its last granted row has merged, so a

@@ -377,31 +377,35 @@ decision, one cycle before ``grant_o`` is valid.
        *X*\ +11 as in R4-1, and a claimed host write taking that slot gives
        it 25 cycles under saturation.
      - Latency target missed
-     - Open, known issue. The case as written does not occur, because a message
-       bound to a tenant that has been idle for two cycles without a row-table
-       write issues from the full window prefetched while idle. Its eighth row
-       is granted in *X*\ +9, so its context no longer counts in the decision
-       of *X*\ +11 and the next message does not make the tenant backlogged.
-       Two related cases do occur. A message bound while the previous context
-       still holds a port is loaded in the cycle after its bind, so with
-       one-beat messages eight cycles apart the first row of the second one,
-       whose beat is taken in *X*\ +8, is granted in *X*\ +12 instead of
-       *X*\ +10. By the budget's later stages its record comes 25 cycles after its
-       beat. A window that holds one row while it is granted every cycle loses
-       a cycle to the next load of the other port. Because every row-table
-       write drops the prefetch of every idle tenant, a message that starts in
-       the cycle after a host row write of any tenant is loaded in the same
-       way, and one that starts a cycle later begins with a one-row window. The
-       proposed fix is to keep the model's first rows prefetched on the free
-       younger port whenever no context waits for it, not only while the tenant
-       is idle, and to give the served port the read ahead of that prefetch
-       when its window would run empty. A first version passed
-       ``bubble_one_beat`` but gave tenant 1 between 4 and 15 overflow drops
-       in the unit ``line_rate`` run on seed 3115, so it was not kept. A
-       fix also needs the latency and throughput tests rerun, and a
-       one-beat case added to the latency test.
-     - ``review_load_window`` (top level, fails), ``bubble_one_beat`` and
-       ``bubble_one_beat_pairs`` (unit, both fail)
+     - Open in part, known issue. The case as written does not occur, because a
+       message bound to a tenant that has been idle for two cycles without a
+       row-table write issues from the full window prefetched while idle. Its
+       eighth row is granted in *X*\ +9, so its context no longer counts in the
+       decision of *X*\ +11 and the next message does not make the tenant
+       backlogged. Two related cases occurred. A window that held one row while
+       it was granted every cycle lost a cycle to the next load of the other
+       port. This is fixed. The served port takes the bank's read ahead of a
+       load while its window holds fewer than two rows, and a load that does
+       not get a bank's read starts that bank's window empty, so
+       ``bubble_one_beat_pairs`` passes. The other case remains. A message
+       bound while the previous context still holds a port is loaded in the
+       cycle after its bind, so with one-beat messages eight cycles apart the
+       first row of the second one, whose beat is taken in *X*\ +8, is granted
+       in *X*\ +12 instead of *X*\ +10, and its record comes 25 cycles after
+       its beat. Because every row-table write drops the prefetch of every
+       idle tenant, a message that starts in the cycle after a host row write
+       of any tenant is loaded in the same way. Keeping the model's first rows
+       prefetched on the free younger port whenever no context waits for it,
+       with the read priority above so that the prefetch never takes a read
+       that the served port needs, passed both unit cases. It still gave
+       tenant 1 15 overflow drops in the unit ``line_rate`` run on seed 3115,
+       where every bank went without a grant in 86 to 88 cycles of the feed
+       instead of 64 or 65. The read priority alone leaves that run as it
+       was, so the drops come from the earlier issue of the other tenants'
+       messages and not from lost reads. That change was not kept. A fix also
+       needs a one-beat case added to the latency test.
+     - ``review_load_window`` (top level, fails), ``bubble_one_beat`` (unit,
+       fails), ``bubble_one_beat_pairs`` (unit, passes)
    * - R4-3
      - A tenant's four contexts are busy and its queue holds 16 entries.
        In the cycle in which the oldest entry is bound to a released

@@ -562,8 +562,8 @@ No stimulus found so far keeps a leaf sub-bank busy for 256 cycles, so
 as a known issue. That claim is checked by assertions only, and leaf
 writes have no progress proof. ``review_load_window`` measures 25 cycles
 for one-beat messages 8 and 9 cycles apart, so it is listed as a known
-issue until the scheduler change proposed for R4-2 is made, together
-with the unit cases ``bubble_one_beat`` and ``bubble_one_beat_pairs``.
+issue until the bind-cycle delay of R4-2 is removed, together with the
+unit case ``bubble_one_beat``.
 ``review_claim_isolation`` measured 4 cycles above the run alone once row
 commits were forced. Since the bank claims its RAM a cycle earlier, its
 writes no longer land at the phases of the R4-1 case, and the test stops

@@ -86,6 +86,7 @@ module ud_sched_issue
   logic [1:0][NumBanks-1:0] port_bad;
   logic [1:0] rows_done;
   logic [1:0] rows_done_now;
+  logic [1:0][NumBanks-1:0] fetch_need;
   logic [1:0][NumBanks-1:0] fetch_want;
   logic [1:0][NumBanks-1:0][RowW-1:0] fetch_addr;
   logic [1:0][NumBanks-1:0] fetch_take;
@@ -247,6 +248,7 @@ module ud_sched_issue
         .resolved_i     (resolved_i),
         .fetch_take_i   (fetch_take[p]),
         .fetch_mask_i   (fetch_mask),
+        .fetch_need_o   (fetch_need[p]),
         .fetch_want_o   (fetch_want[p]),
         .fetch_addr_o   (fetch_addr[p]),
         .ready_o        (port_ready[p]),
@@ -259,11 +261,13 @@ module ud_sched_issue
     );
   end
 
-  // Read each bank's row table once for both ports. A load goes first, then the port that the
-  // bank serves, so that a port waits for a row mask only while the bank grants the other one.
+  // Read each bank's row table once for both ports. The served port goes first while its window
+  // could run empty, then a load, then the served port, then the other one.
   for (genvar b = 0; b < NumBanks; b++) begin : g_fetch
     always_comb begin
-      if (load[0] || load[1]) begin
+      if (fetch_need[serve[b]][b] && !load[serve[b]]) begin
+        fetch_port[b] = serve[b];
+      end else if (load[0] || load[1]) begin
         fetch_port[b] = load[1];
       end else if (fetch_want[serve[b]][b]) begin
         fetch_port[b] = serve[b];

@@ -19,6 +19,7 @@ module ud_sched_rows
     input  logic     [ NumBanks-1:0]                resolved_i,
     input  logic     [ NumBanks-1:0]                fetch_take_i,
     input  logic     [ NumBanks-1:0][NumFields-1:0] fetch_mask_i,
+    output logic     [ NumBanks-1:0]                fetch_need_o,
     output logic     [ NumBanks-1:0]                fetch_want_o,
     output logic     [ NumBanks-1:0][     RowW-1:0] fetch_addr_o,
     output logic     [ NumBanks-1:0]                ready_o,
@@ -52,6 +53,10 @@ module ud_sched_rows
     logic [WindowDepth-1:0][NumFields-1:0] slot_mask_q;
     logic [WindowDepth-1:0] slot_bad_q;
     slot_sel_t head;
+    slot_sel_t head_base;
+    logic [FillW-1:0] count_base;
+    logic [RowW-1:0] fetch_row_base;
+    logic [RowCountW-1:0] fetch_left_base;
     slot_sel_t tail;
     slot_sel_t write;
     logic [FillW-1:0] count;
@@ -88,10 +93,17 @@ module ud_sched_rows
       end
     end
 
-    // Ask for one row mask a cycle. The table read is shared with the other port, and a load
-    // always gets it.
-    assign fetch_addr_o[b] = load_i ? load_rows_i[b].first : fetch_row_q;
-    assign fetch_want_o[b] = load_i || (fetch_left_q != '0);
+    // Start a load from an empty window. Its first row is read in the load cycle only when the
+    // load gets the bank's read, because a served port about to run empty goes first.
+    assign head_base = load_i ? slot_sel_t'(1) : head;
+    assign count_base = load_i ? '0 : count;
+    assign fetch_row_base = load_i ? load_rows_i[b].first : fetch_row_q;
+    assign fetch_left_base = load_i ? load_rows_i[b].count : fetch_left_q;
+
+    // Ask for one row mask a cycle, and mark the ask urgent when the window could run empty
+    assign fetch_addr_o[b] = fetch_row_base;
+    assign fetch_want_o[b] = (fetch_left_base != '0) && (count_base != FillW'(WindowDepth));
+    assign fetch_need_o[b] = (fetch_left_q != '0) && (count < FillW'(2));
     assign fetch_mask = fetch_mask_i[b];
     assign fetch_bad = |(fetch_mask & ~features_i);
 
@@ -100,39 +112,31 @@ module ud_sched_rows
     assign pop = grant_i[b] || resolve;
 
     // Refill while a slot is free, whether or not the head goes this cycle
-    assign push = fetch_take_i[b] && (fetch_left_q != '0) && (count != FillW'(WindowDepth));
+    assign push = fetch_take_i[b] && fetch_want_o[b];
 
     always_comb begin
-      case (count)
-        FillW'(0): tail = head;
-        FillW'(1): tail = {head[WindowDepth-2:0], head[WindowDepth-1]};
-        default:   tail = {head[WindowDepth-3:0], head[WindowDepth-1:WindowDepth-2]};
+      case (count_base)
+        FillW'(0): tail = head_base;
+        FillW'(1): tail = {head_base[WindowDepth-2:0], head_base[WindowDepth-1]};
+        default:   tail = {head_base[WindowDepth-3:0], head_base[WindowDepth-1:WindowDepth-2]};
       endcase
     end
 
-    assign write = load_i ? slot_sel_t'(1) : (push ? tail : '0);
+    assign write = push ? tail : '0;
 
     // Advance the window
     always_comb begin
-      head_d       = head;
-      count_d      = count + FillW'(push);
+      head_d       = head_base;
+      count_d      = count_base + FillW'(push);
       head_row_d   = head_row_q + RowW'(popped_q);
-      fetch_row_d  = fetch_row_q;
-      fetch_left_d = fetch_left_q;
+      fetch_row_d  = fetch_row_base + RowW'(push);
+      fetch_left_d = fetch_left_base - RowCountW'(push);
       tried_d      = tried || prefix_grant_i[b];
       flight_d     = {flight[PrefixDelay-2:0], prefix_grant_i[b]};
-
       if (load_i) begin
-        head_d       = slot_sel_t'(1);
-        count_d      = FillW'(load_rows_i[b].count != '0);
-        head_row_d   = load_rows_i[b].first;
-        fetch_row_d  = load_rows_i[b].first + RowW'(1);
-        fetch_left_d = (load_rows_i[b].count != '0) ? load_rows_i[b].count - RowCountW'(1) : '0;
-        tried_d      = 1'b0;
-        flight_d     = '0;
-      end else if (push) begin
-        fetch_row_d  = fetch_row_q + RowW'(1);
-        fetch_left_d = fetch_left_q - RowCountW'(1);
+        head_row_d = load_rows_i[b].first;
+        tried_d    = 1'b0;
+        flight_d   = '0;
       end
     end
 
@@ -202,10 +206,6 @@ module ud_sched_rows
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         prefix_grant_i[b] |-> prefix_ready_o[b] && !ready_o[b] && !grant_i[b] && !load_i)
     else $error("ud_sched_rows: prefix grant on bank %0d without a prefix-ready head row", b);
-
-    a_load_fetch :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> fetch_take_i[b])
-    else $error("ud_sched_rows: load on bank %0d without the table read", b);
 
     a_resolve_head :
     assert property (@(posedge clk_i) disable iff (!rst_ni) resolve |-> head_valid && tried)
