@@ -139,10 +139,18 @@ readiness through the arbiter to another tenant's window to a single
 flop.
 
 A message bound while the tenant is idle issues from the prefetched
-window in its bind cycle. A message bound while another context still
-holds a port is loaded in the next cycle, so its first row is granted two
-cycles after the bind at the earliest. The ``bubble_one_beat`` unit test
-shows this delay.
+window in its bind cycle. A tenant that owns wheel slots and is not
+backlogged keeps that prefetch on its free younger port also while the
+older port is busy, so its messages issue in their bind cycle as well.
+In every bank where such a tenant owns slots it is granted only in them,
+so there its earlier start moves no other tenant's grants. For every
+other tenant, a message bound while another context still holds a port
+is loaded in the next cycle, and its first row is granted two cycles
+after the bind at the earliest. These tenants do not get the early start
+because they are served by deficit round robin, where it only reorders
+grants. In the unit ``line_rate`` run on seed 3115 it cost the lagging
+tenant 15 overflow drops. The ``bubble_one_beat`` unit test, whose tenant
+owns no slots, shows the delay.
 
 A context that ends without finishing (dropped as truncated, void or
 faulted) stays allocated until its last granted row has merged, so a

@@ -377,35 +377,39 @@ decision, one cycle before ``grant_o`` is valid.
        *X*\ +11 as in R4-1, and a claimed host write taking that slot gives
        it 25 cycles under saturation.
      - Latency target missed
-     - Open in part, known issue. The case as written does not occur, because a
-       message bound to a tenant that has been idle for two cycles without a
-       row-table write issues from the full window prefetched while idle. Its
-       eighth row is granted in *X*\ +9, so its context no longer counts in the
-       decision of *X*\ +11 and the next message does not make the tenant
-       backlogged. Two related cases occurred. A window that held one row while
-       it was granted every cycle lost a cycle to the next load of the other
-       port. This is fixed. The served port takes the bank's read ahead of a
-       load while its window holds fewer than two rows, and a load that does
-       not get a bank's read starts that bank's window empty, so
-       ``bubble_one_beat_pairs`` passes. The other case remains. A message
-       bound while the previous context still holds a port is loaded in the
+     - Fixed for a tenant inside its share. The case as written does not
+       occur, because a message bound to a tenant that has been idle for two
+       cycles without a row-table write issues from the full window
+       prefetched while idle. Its eighth row is granted in *X*\ +9, so its
+       context no longer counts in the decision of *X*\ +11 and the next
+       message does not make the tenant backlogged. Two related cases
+       occurred. A window that held one row while it was granted every cycle
+       lost a cycle to the next load of the other port. The served port now
+       takes the bank's read ahead of a load while its window holds fewer
+       than two rows, and a load that does not get a bank's read starts that
+       bank's window empty, so ``bubble_one_beat_pairs`` passes. A message
+       bound while the previous context still held a port was loaded in the
        cycle after its bind, so with one-beat messages eight cycles apart the
-       first row of the second one, whose beat is taken in *X*\ +8, is granted
-       in *X*\ +12 instead of *X*\ +10, and its record comes 25 cycles after
-       its beat. Because every row-table write drops the prefetch of every
-       idle tenant, a message that starts in the cycle after a host row write
-       of any tenant is loaded in the same way. Keeping the model's first rows
-       prefetched on the free younger port whenever no context waits for it,
-       with the read priority above so that the prefetch never takes a read
-       that the served port needs, passed both unit cases. It still gave
-       tenant 1 15 overflow drops in the unit ``line_rate`` run on seed 3115,
-       where every bank went without a grant in 86 to 88 cycles of the feed
-       instead of 64 or 65. The read priority alone leaves that run as it
-       was, so the drops come from the earlier issue of the other tenants'
-       messages and not from lost reads. That change was not kept. A fix also
-       needs a one-beat case added to the latency test.
-     - ``review_load_window`` (top level, fails), ``bubble_one_beat`` (unit,
-       fails), ``bubble_one_beat_pairs`` (unit, passes)
+       first row of the second one, whose beat is taken in *X*\ +8, was
+       granted in *X*\ +12 instead of *X*\ +10, and its record came 25
+       cycles after its beat. A tenant that owns wheel slots and is not
+       backlogged now keeps the model's first rows prefetched on its free
+       younger port whenever no context waits for it, and issues such a
+       message in its bind cycle. ``review_load_window`` now measures 23
+       cycles. The same prefetch for every tenant also passed
+       ``bubble_one_beat``, but gave tenant 1 15 overflow drops in the unit
+       ``line_rate`` run on seed 3115, where every bank went without a grant
+       in 86 to 88 cycles of the feed instead of 64 or 65. A load in the bind
+       cycle instead, one cycle later than the prefetch, gave 10 drops. The
+       read priority alone leaves that run as it was, so the drops come from
+       the earlier start of the other tenants' messages, which deficit round
+       robin serves first, and not from lost reads. A tenant without slots
+       therefore keeps the delay, which ``bubble_one_beat`` shows. Because
+       every row-table write drops the prefetch, a message that starts in the
+       cycle after a host row write of any tenant is still loaded late. A
+       one-beat case in the latency test is still to be added.
+     - ``review_load_window`` (top level), ``bubble_one_beat_pairs`` (unit),
+       ``bubble_one_beat`` (unit, fails for a tenant without slots)
    * - R4-3
      - A tenant's four contexts are busy and its queue holds 16 entries.
        In the cycle in which the oldest entry is bound to a released

@@ -560,10 +560,10 @@ Still to be written
 No stimulus found so far keeps a leaf sub-bank busy for 256 cycles, so
 ``host_claim_leaves`` does not reach the forced leaf claim and is listed
 as a known issue. That claim is checked by assertions only, and leaf
-writes have no progress proof. ``review_load_window`` measures 25 cycles
-for one-beat messages 8 and 9 cycles apart, so it is listed as a known
-issue until the bind-cycle delay of R4-2 is removed, together with the
-unit case ``bubble_one_beat``.
+writes have no progress proof. The unit case ``bubble_one_beat`` gives
+a tenant without wheel slots one-beat messages a few cycles apart. Such a
+tenant loads a message bound beside a busy port in the cycle after its
+bind (R4-2), so the case is listed as a known issue.
 ``review_claim_isolation`` measured 4 cycles above the run alone once row
 commits were forced. Since the bank claims its RAM a cycle earlier, its
 writes no longer land at the phases of the R4-1 case, and the test stops

@@ -148,6 +148,7 @@ module ud_sched
         .frame_i         (ing_i.frame),
         .enable_i        (tenant_cfg_i[t].enable),
         .faulted_i       (tenant_cfg_i[t].faulted),
+        .reserved_i      (reserved[t]),
         .model_valid_i   (tenant_cfg_i[t].model_valid),
         .model_slot_i    (tenant_cfg_i[t].model_slot),
         .desc_i          (desc_i[t]),

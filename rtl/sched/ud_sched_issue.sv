@@ -16,6 +16,7 @@ module ud_sched_issue
     input  logic     [       CtxW-1:0]                                 fresh_ctx_i,
     input  logic     [            1:0][  NumFields-1:0]                fresh_landed_i,
     input  logic     [            1:0][  NumFields-1:0]                fresh_partial_i,
+    input  logic                                                       open_i,
     input  logic                                                       enable_i,
     input  logic                                                       model_valid_i,
     input  logic                                                       model_slot_i,
@@ -63,7 +64,7 @@ module ud_sched_issue
   logic [1:0][CtxW-1:0] port_ctx_now;
   logic [1:0][NumFields-1:0] port_landed;
   logic [1:0][NumFields-1:0] port_partial;
-  logic idle;
+  logic spare;
   logic prefetched;
   logic fresh;
   logic [1:0] fresh_lane;
@@ -128,20 +129,23 @@ module ud_sched_issue
     end
   end
 
-  // While idle, keep the first rows of the active model loaded on the younger port, so that a
-  // message bound at its start can issue in the same cycle instead of waiting for a row read.
-  assign idle = (port_valid_q == '0) && !next_valid;
+  // While no context waits for the younger port, keep the first rows of the active model loaded
+  // there, so that a message bound at its start can issue in the same cycle instead of waiting
+  // for a row read. Beside a busy older port only a tenant that owns wheel slots and is not
+  // backlogged does this, because an earlier start under deficit round robin costs a lagging
+  // tenant grants at line rate.
+  assign spare = !port_valid_q[young] && !next_valid && (!port_valid_q[older_q] || open_i);
   assign prefetched = prefetch_valid_q && (prefetch_slot_q == model_slot_i);
-  assign fresh_lane = (idle && prefetched && !port_busy[young]) ? fresh_lane_i : '0;
+  assign fresh_lane = (spare && prefetched && !port_busy[young]) ? fresh_lane_i : '0;
   assign fresh = |fresh_lane;
-  assign prefetch_load = idle && !prefetched;
+  assign prefetch_load = spare && !prefetched;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prefetch_valid_q <= 1'b0;
       prefetch_slot_q  <= 1'b0;
     end else begin
-      prefetch_valid_q <= idle && !fresh && !table_write_i && enable_i && model_valid_i;
+      prefetch_valid_q <= spare && !fresh && !table_write_i && enable_i && model_valid_i;
       prefetch_slot_q  <= model_slot_i;
     end
   end
@@ -343,9 +347,9 @@ module ud_sched_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(load[0] && load[1]))
   else $error("ud_sched_issue %0d: both ports load in one cycle", Tenant);
 
-  a_fresh_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fresh |-> !do_load && (held == '0))
-  else $error("ud_sched_issue %0d: fresh issue on a busy tenant", Tenant);
+  a_fresh_spare :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fresh |-> !do_load && !port_valid_q[young])
+  else $error("ud_sched_issue %0d: fresh issue on a held port", Tenant);
 
   a_port_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) port_reads_own(

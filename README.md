@@ -96,7 +96,7 @@ test that `make test` runs on seed 1.
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
 | Latency, 32-tree model, eight rows in one bank waiting on the last beat | 24 cycles | 23 cycles (640 records) | `latency` |
-| Latency, 32-tree model, one-beat messages 8 or 9 cycles apart | 24 cycles | 25 cycles (missed, known issue) | `review_load_window` |
+| Latency, 32-tree model, one-beat messages 8 or 9 cycles apart | 24 cycles | 23 cycles (648 records) | `review_load_window` |
 | Isolation, alone and beside seven saturating tenants and a table load | alone + 2, records identical | 23 and 23 cycles, 716 records identical | `isolation_seven` |
 | Isolation, alone and beside six saturating tenants, a bursting tenant and a table load | alone + 2, records identical | 23 and 24 cycles, 635 records identical | `isolation_load` |
 | Isolation with the saturating tenants' frames closing bad (644 cancels) | alone + 2, records identical | 23, 23 and 23 cycles | `dr7_isolation_bad_frame` |
@@ -301,18 +301,16 @@ or a weakness found by a test, a probe or by reading the design.
 - A scheduler tenant reads each bank's row table once for both of its row
   windows. Sharing one read per bank and port across tenants, which would
   shrink the scheduler further, was not done.
-- Latency: one-beat messages of a 32-tree model with eight rows in every
-  bank, 8 or 9 cycles apart, get their records 25 cycles after their
-  beat, one over the 24-cycle target, although such a tenant fits its
-  share (`review_load_window`, review row R4-2). A message bound while
-  the previous one still holds an operand port loads its row window in the
-  cycle after its bind, because the row table is read once per tenant and
-  bank. The scheduler bench shows the same (`bubble_one_beat`,
-  `bubble_one_beat_pairs`). By reading of the design, a message that
-  starts right after a host row write of any tenant is loaded late in the
-  same way, which can also touch the isolation bound while tables load. A
-  first fix (keeping the first rows prefetched on the free port) caused
-  overflow drops in the bench's line-rate run and was not kept.
+- Latency: a tenant without wheel slots loads a message bound while its
+  previous one still holds an operand port in the cycle after the bind,
+  so its first rows go up to two cycles late (`bubble_one_beat`, review
+  row R4-2). A tenant that owns slots and is not backlogged issues such a
+  message in its bind cycle from a window prefetched on its free port.
+  The same prefetch for every tenant caused overflow drops in the
+  scheduler bench's line-rate run and was not kept. By reading of the
+  design, a message that starts right after a host row write of any
+  tenant is still loaded late, which can also touch the isolation bound
+  while tables load.
 - Isolation: a tenant inside its share counts as backlogged while two of
   its contexts hold fully arrived messages with rows left, so a forced
   host row write can take one of its owned slots (review row R4-1). Its
