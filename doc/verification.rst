@@ -654,20 +654,13 @@ Still to be written
 
 In ``host_claim_leaves`` three backlogged tenants read leaf sub-bank 0 of
 bank 0 in every cycle (4,818 reads by the records presented in 4,819
-cycles). The first leaf write there is still answered 4 cycles after its W
+cycles). The first leaf write there is answered 4 cycles after its W
 beat, and a record of a backlogged tenant moves 6 cycles later against the
 run without writes, so the write took a read cycle before waiting 256
-cycles. The later writes are answered as soon as the one-in-64 spacing
-allows. The test is listed as a known issue, the forced leaf claim is not
-reached. Leaf write progress is proved by ``ud_formal_leaf``.
+cycles. The test is listed as a known issue. Leaf write progress is
+proved by ``ud_formal_leaf``.
 
-``review_load_window`` measures 25 cycles for one-beat messages 8 and 9
-cycles apart, so it is listed as a known issue until the scheduler change
-proposed for R4-2 is made, together with the unit cases
-``bubble_one_beat`` and ``bubble_one_beat_pairs``.
-
-``review_claim_isolation`` starts each row commit once the spacing after
-the previous one has run out, so that the answers meet 14 of the 16 phases
-of the pair period. The watched tenant then takes 25 cycles against 21
-alone, with identical records, so the test stays listed until R4-1 is
-fixed.
+The unit case ``bubble_one_beat`` gives a tenant without wheel slots
+one-beat messages a few cycles apart. Such a tenant loads a message bound
+beside a busy port in the cycle after its bind (R4-2), so the case is
+listed as a known issue.
