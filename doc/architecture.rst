@@ -139,7 +139,10 @@ readiness through the arbiter to another tenant's window to a single
 flop.
 
 A message bound while the tenant is idle issues from the prefetched
-window in its bind cycle. A tenant that owns wheel slots and is not
+window in its bind cycle. The prefetch is tagged with the model slot it
+was read for and counts only while that slot is the active one, so a
+commit makes the next message load its own model's rows. A row-table
+write drops the prefetch. A tenant that owns wheel slots and is not
 backlogged keeps that prefetch on its free younger port also while the
 older port is busy, so its messages issue in their bind cycle as well.
 In every bank where such a tenant owns slots it is granted only in them,
@@ -158,13 +161,16 @@ later message can never receive a stale merge.
 
 Each bank's head row keeps a flag for its one prefix pass and a
 three-stage record of where that pass is in the pipeline. A prefix pass
-whose merge comes back resolved retires the head row in the merge cycle.
+whose merge comes back resolved retires the head row in the merge cycle,
+unless a full pass of that row has already been granted. A registered pop
+clears the record, so a row is retired once, by whichever of its passes
+comes first, and a later resolved merge of the same row retires nothing.
 The scheduler keeps, per bank, the compare and merge stages of every
 pass, so that a full pass granted while the prefix pass of its row is in
 flight counts toward completion only when the prefix pass comes back
 unresolved. The row compares behind this are made in the grant cycle,
-between the winner's head row and the stages the prefix passes will have
-reached, and registered with the grant, so that the count of a pass being
+between the winner's tenant, context and head row and those of the
+prefix passes at the stages they will have reached, and registered with the grant, so that the count of a pass being
 presented comes from registers. Each context keeps two counts. Passes in
 flight gate the freeing of a dropped context, so a late redundant merge
 never reaches a reused context. Deciding passes gate scoring.

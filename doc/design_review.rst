@@ -450,3 +450,101 @@ decision, one cycle before ``grant_o`` is valid.
        bound at once instead of queued. Checked by reading the scheduler,
        the queue and the output stage, without a new test.
      - None yet
+
+Review of the closure changes
+-----------------------------
+
+The changes made to close timing and the isolation findings were
+reviewed from the requirements and the documents only: the registered
+prefix shadow compares and the tree set carried in the score request,
+the row claim that leaves a slot owner with an empty queue its slot, the
+row window with a registered pop, three rows and an early start for slot
+owners, and the leaf claim that holds only reads of tenants with queued
+work. The latency budget was recomputed and still totals 23 cycles. The
+fix column below was then checked against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix and status
+     - Covering test
+   * - R5-1
+     - A slot owner's prefix pass of row *r* is decided in *d*, and its
+       full pass, once *r* is ready, in *d*\ +2. The window retires *r*
+       by the registered pop in *d*\ +3, and the prefix pass merges
+       resolved in the same cycle, which the architecture also lets
+       retire the head. Row *r*\ +1 would then never be compared.
+     - Data corruption, as documented
+     - Specification fixed. The RTL clears the prefix pass's record when
+       it applies a registered pop, so a resolved merge after a full
+       grant of its row retires nothing (assertion ``a_resolve_head``).
+       The architecture now says that a row is retired once.
+     - ``prefix_early``, ``prefix_tie`` (top level), scheduler bench
+   * - R5-2
+     - A message cut by ``tlast`` has a prefix pass of row 0 in flight
+       when a one-beat message of the same tenant issues row 0 from the
+       prefetched window. The documented shadow compare matches rows
+       only, so the new full pass would not count and its message would
+       be scored early or never.
+     - Data corruption, as documented
+     - Specification fixed. The compare includes the tenant and the
+       context, and a dropped context stays allocated until its last
+       granted pass has merged, so the new message holds another
+       context. The architecture now names the fields.
+     - ``truncated_reuse`` (top level)
+   * - R5-3
+     - An idle slot owner holds a prefetch of its model's first rows when
+       a commit to its other slot is accepted. The next message runs on
+       the new model but would issue the old model's rows.
+     - Data corruption, as documented
+     - Specification fixed. The prefetch is tagged with the slot it was
+       read for and counts only while that slot is active, so the
+       message after a commit loads its own rows. The architecture now
+       says so.
+     - ``commit_race``, ``commit_type_race`` (top level)
+   * - R5-4
+     - A tenant's job admitted while it was backlogged waits for a leaf
+       sub-bank, and a later job of the same tenant is urgent. The
+       architecture lets a leaf claim hold the older job's read, and the
+       interface does not.
+     - Specification gap
+     - Specification fixed. The score unit gives an older job of a
+       tenant the urgency of its younger ones, so a claim never holds a
+       read of a tenant with an urgent job, as the interface says. The
+       architecture now says the same.
+     - None yet
+   * - R5-5
+     - The rule for fitting a share said that a fitting tenant is never
+       backlogged, while two fully arrived contexts can make it
+       backlogged for a few cycles (R4-1).
+     - Specification gap
+     - Specification fixed. The rule now says that the tenant's queue
+       stays empty and that such short backlog is possible. Priority at
+       the leaf reads, the cross-bank adder, decide and the output still
+       follows the full backlog flag, which is listed as a known issue.
+     - None
+   * - R5-6
+     - A tenant owns every slot of bank 0 and keeps it busy in every
+       cycle of a long frame without ever queuing. A row write to bank 0
+       waits until the bank idles, which a feed without gaps between
+       frames can postpone indefinitely, and the load port waits with it.
+     - Specification gap
+     - Open, known issue. The specification gives the 319-cycle bound
+       only while every slot owner of the bank has a queued entry. A
+       write still takes the first idle cycle, and the frame gap gives
+       one at the throughput target. Keeping one slot a bank unowned, or
+       letting a claim take one owned slot in 64, was not done.
+     - None
+   * - R5-7
+     - The claim bounds count from the write's request, which is not
+       given in port terms, and the leaf claim works two cycles ahead of
+       the RAM.
+     - Specification gap
+     - Open. The tests count from the W beat to the B response and
+       report the figure, but the specification does not yet name
+       those cycles.
+     - ``host_claim_rows``, ``host_claim_leaves`` (top level)

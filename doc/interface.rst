@@ -593,8 +593,9 @@ fits its reserved share. A model fits when all of these hold:
   the messages whose last referenced bytes arrive within any eight
   consecutive cycles.
 * Each leaf sub-bank holds at most two of the model's trees.
-* The tenant's messages never fill its contexts, so it is never
-  backlogged.
+* The tenant's messages never fill its contexts, so its queue stays
+  empty. Two fully arrived contexts with rows left can still make such a
+  tenant backlogged for a few cycles.
 
 A model stored in 64 full rows, eight per bank, meets the throughput
 target of 2,048 nodes per 64-byte message. A model set that leaves rows
