@@ -87,6 +87,7 @@ module ud_top
   ud_release_t     release_ctx;
   logic [NumTenants-1:0] out_credit;
   logic [NumTenants-1:0] backlogged;
+  logic [NumTenants-1:0] queued;
   logic [NumTenants-1:0][1:0] slot_busy;
 
   // Status
@@ -141,6 +142,7 @@ module ud_top
       .release_i    (release_ctx),
       .out_credit_i (out_credit),
       .backlogged_o (backlogged),
+      .queued_o     (queued),
       .slot_busy_o  (slot_busy),
       .fault_o      (fault[NumBanks]),
       .evt_o        (sched_evt)
@@ -192,6 +194,7 @@ module ud_top
       .tenant_cfg_i   (tenant_cfg),
       .desc_i         (desc),
       .backlogged_i   (backlogged),
+      .queued_i       (queued),
       .frame_i        (ing.frame),
       .tree_wr_i      (tree_wr),
       .leaf_wr_i      (leaf_wr),

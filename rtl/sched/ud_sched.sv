@@ -32,6 +32,7 @@ module ud_sched
     // verilator lint_on UNUSEDSIGNAL
     input  logic           [NumTenants-1:0]      out_credit_i,
     output logic           [NumTenants-1:0]      backlogged_o,
+    output logic           [NumTenants-1:0]      queued_o,
     output logic           [NumTenants-1:0][1:0] slot_busy_o,
     output ud_fault_t                            fault_o,
     output ud_sched_evt_t                        evt_o         [NumTenants]
@@ -195,6 +196,8 @@ module ud_sched
         .fault_addr_o    (tenant_fault_addr[t])
     );
   end
+
+  assign queued_o = queued;
 
   // Bank arbiters and grant registers
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank

@@ -16,7 +16,9 @@ module ud_score
     input  ud_tenant_cfg_t                  tenant_cfg_i   [NumTenants],
     input  ud_desc_t                        desc_i         [NumTenants][          2],
     // verilator lint_on UNUSEDSIGNAL
+    // Only the checks read the backlog flag
     input  logic           [NumTenants-1:0] backlogged_i,
+    input  logic           [NumTenants-1:0] queued_i,
     input  ud_frame_t                       frame_i,
     input  ud_tree_wr_t                     tree_wr_i,
     input  ud_leaf_wr_t                     leaf_wr_i,
@@ -523,9 +525,10 @@ module ud_score
   assign leaf_wr_ready_o = |bank_wr_ready;
 
   // Hold back the tree that the target sub-bank would serve, so that the write finds its RAM idle
-  // two cycles later. Only a cycle that serves backlogged tenants alone is taken, at most one in
-  // 64, and only when the RAM is not already free in the next cycle. The sub-bank is reserved in a
-  // cycle in which a tree of an urgent job or of a tenant that is not backlogged now needs it.
+  // two cycles later. Only a cycle that serves tenants with queued entries alone is taken, at most
+  // one in 64, and only when the RAM is not already free in the next cycle. The sub-bank is
+  // reserved in a cycle in which a tree of an urgent job or of a tenant with an empty queue needs
+  // it, because a tenant backlogged only by two arrived contexts can still be inside its share.
   // The jobs' part comes from registers, so that the request adds only a few gates.
   always_comb begin
     target_jobs_need = 1'b0;
@@ -533,7 +536,7 @@ module ud_score
     for (int j = 0; j < NumJobs; j++) begin
       if (job_valid_q[j] && (job_pending_q[j][leaf_wr_i.bank][leaf_wr_i.sub] != '0)) begin
         target_jobs_need = 1'b1;
-        if (urgent[j] || !backlogged_i[job_tag_q[j].tenant]) begin
+        if (urgent[j] || !queued_i[job_tag_q[j].tenant]) begin
           target_jobs_reserved = 1'b1;
         end
       end
@@ -543,7 +546,7 @@ module ud_score
   assign target_request_need = load && (request_trees[leaf_wr_i.bank][leaf_wr_i.sub] != '0);
   assign target_any = target_jobs_need || target_request_need;
   assign target_reserved = target_jobs_reserved || (target_request_need
-      && (score_req_i.urgent || !backlogged_i[score_req_i.tag.tenant]));
+      && (score_req_i.urgent || !queued_i[score_req_i.tag.tenant]));
   assign target_busy_next = exit_valid_q[leaf_wr_i.bank][leaf_wr_i.sub];
   assign claim = leaf_wr_i.valid && !leaf_wr_ready_o && (spacing_q == '0) && target_busy_next
       && target_any && !target_reserved;
@@ -655,10 +658,10 @@ module ud_score
       for (int h = 0; h < NumSubBanks; h++) begin
         winner_any[b][h] = request_win[b][h] || (win[b][h] != '0);
         reserved[b][h] = load && (request_trees[b][h] != '0)
-            && (score_req_i.urgent || !backlogged_i[score_req_i.tag.tenant]);
+            && (score_req_i.urgent || !queued_i[score_req_i.tag.tenant]);
         for (int j = 0; j < NumJobs; j++) begin
           if (job_valid_q[j] && (job_pending_q[j][b][h] != '0)
-              && (urgent[j] || !backlogged_i[job_tag_q[j].tenant])) begin
+              && (urgent[j] || !queued_i[job_tag_q[j].tenant])) begin
             reserved[b][h] = 1'b1;
           end
         end
@@ -675,6 +678,25 @@ module ud_score
   a_claim_backlogged_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> !target_needed)
   else $error("ud_score: host write took a cycle that a tenant inside its share needs");
+
+  // Check the held read's tenant against the queue flag
+  logic held_queued;
+
+  always_comb begin
+    held_queued = 1'b1;
+    if (request_win[leaf_wr_i.bank][leaf_wr_i.sub] && !queued_i[score_req_i.tag.tenant]) begin
+      held_queued = 1'b0;
+    end
+    for (int j = 0; j < NumJobs; j++) begin
+      if (win[leaf_wr_i.bank][leaf_wr_i.sub][j] && !queued_i[job_tag_q[j].tenant]) begin
+        held_queued = 1'b0;
+      end
+    end
+  end
+
+  a_claim_queued_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> held_queued)
+  else $error("ud_score: host write held the leaf read of a tenant with an empty queue");
 
   a_claim_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim |=> !claim [* ClaimSpacing - 1])
