@@ -162,8 +162,15 @@ grants, and holds a backlogged slot owner's grant only while that
 owner's queue holds an entry (``queued_o`` of ``ud_sched_tenant``). The
 write takes the first cycle without a grant. An owner that is backlogged
 only by two fully arrived contexts keeps its slot, because it can still
-fit its share. Leaf RAM writes are claimed in ``ud_score``, which still
-holds the leaf reads of every backlogged tenant.
+fit its share.
+
+Leaf RAM writes are claimed in ``ud_score`` two cycles ahead. A claim
+blocks the exit request that the target sub-bank would send, so the leaf
+RAM is idle when the write reaches it. It is taken only when every job
+and request that needs the sub-bank belongs to a tenant whose queue holds
+an entry and is not urgent. The tenants' queue flags come from
+``queued_o`` of ``ud_sched``, which is decoded from the queue registers
+and so stays off the path to ``score_ready_o``.
 
 Scheduler, leaf vectors and scoring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

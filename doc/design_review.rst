@@ -357,10 +357,10 @@ decision, one cycle before ``grant_o`` is valid.
        scheduler bench shows owners granted under claims, and no
        top-level test has reached the case yet. The specification's claim
        bound now holds while the queue of every slot owner of the bank
-       holds an entry. Leaf-write claims and the priority at the shared
-       stages still read the full backlog flag and remain open, so such a
-       tenant can lose a leaf read to a leaf-write claim and its priority
-       at leaf reads and at the output in the same cycles.
+       holds an entry. Leaf-write claims follow the same rule (R4-5). The
+       priority at the shared stages still reads the full backlog flag and
+       remains open, so such a tenant can lose its priority at leaf reads
+       and at the output in the same cycles.
      - ``claim_owner`` (``test-sched``), ``host_claim_rows``,
        ``review_claim_isolation`` (top level, does not reach the case's
        phases yet)
@@ -442,3 +442,19 @@ decision, one cycle before ``grant_o`` is valid.
        bound at once instead of queued. Checked by reading the scheduler,
        the queue and the output stage, without a new test.
      - None yet
+   * - R4-5
+     - A tenant inside its share has message A in scoring and messages B
+       and C fully arrived with rows still to issue, so its two contexts
+       make it backlogged while its queue is empty. A is admitted in such
+       a cycle and is not urgent. A leaf-write claim on a sub-bank that A's
+       trees read can then hold A's read there and delay A's record by a
+       cycle against the tenant alone.
+     - Isolation breach
+     - Fixed. A leaf-write claim in ``ud_score`` holds a read only when
+       every job and request that needs the target sub-bank is not urgent
+       and belongs to a tenant whose queue holds an entry. ``ud_sched``
+       passes the tenants' queue flags to ``ud_score`` through the top.
+       The assertion ``a_claim_queued_only`` checks the tenant of every
+       held read. No test has been shown to reach the case.
+     - ``host_claim_leaves`` (top level, known issue, not shown to reach
+       the case)

@@ -628,6 +628,11 @@ even when two fully arrived contexts make the owner backlogged. Such a
 tenant can still fit its share, and a lost slot would delay its row to
 its next owned slot.
 
+A leaf write takes a leaf read only from a tenant whose feature-vector
+queue holds an entry, for the same reason. It also leaves every read of
+a tenant that has a message in scoring that was admitted while the
+tenant was not backlogged.
+
 The 256 cycles are counted from the first cycle in which the one-in-64
 spacing allows the write, and only cycles that the memory spends on
 tenants count. A row write that follows another row write to the same
@@ -636,7 +641,10 @@ most 256 cycles to grants before its claim. After that it waits only
 through slots whose owners have an empty queue and a pass to grant
 there, full or prefix. While the queue of every tenant that owns a slot
 of the bank holds an entry, the write is therefore taken within 319
-cycles of its request.
+cycles of its request. A leaf write is taken within 319 cycles of its
+request while the queue of every tenant that reads its leaf sub-bank
+holds an entry and none of their messages in scoring was admitted while
+its tenant was not backlogged.
 
 Other shared stages
 ~~~~~~~~~~~~~~~~~~~
