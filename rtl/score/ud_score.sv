@@ -37,6 +37,9 @@ module ud_score
   localparam int unsigned PartW = LeafValW + SlotW;
   localparam int unsigned ClaimSpacing = 64;
   localparam int unsigned SpacingW = $clog2(ClaimSpacing);
+  // A claim frees the sub-bank two cycles later, so claiming after 254 lost cycles loses 256
+  localparam int unsigned ClaimAfter = 254;
+  localparam int unsigned WaitW = $clog2(ClaimAfter + 1);
 
   typedef logic [NumBanks-1:0][NumSubBanks-1:0][SubSlots-1:0] tree_set_t;
 
@@ -120,6 +123,7 @@ module ud_score
   logic                                                                      target_reserved;
   logic                                                                      target_busy_next;
   logic         [  SpacingW-1:0]                                             spacing_q;
+  logic         [     WaitW-1:0]                                             wait_q;
 
   // ---------------------------------------------------------------------------
   // Priority: urgent tenants first, then the oldest admission
@@ -526,7 +530,8 @@ module ud_score
 
   // Hold back the tree that the target sub-bank would serve, so that the write finds its RAM idle
   // two cycles later. Only a cycle that serves tenants with queued entries alone is taken, at most
-  // one in 64, and only when the RAM is not already free in the next cycle. The sub-bank is
+  // one in 64, after the write has lost 254 cycles to reads, and only when the RAM is not already
+  // free in the next cycle. The sub-bank is
   // reserved in a cycle in which a tree of an urgent job or of a tenant with an empty queue needs
   // it, because a tenant backlogged only by two arrived contexts can still be inside its share.
   // The jobs' part comes from registers, so that the request adds only a few gates.
@@ -548,8 +553,8 @@ module ud_score
   assign target_reserved = target_jobs_reserved || (target_request_need
       && (score_req_i.urgent || !queued_i[score_req_i.tag.tenant]));
   assign target_busy_next = exit_valid_q[leaf_wr_i.bank][leaf_wr_i.sub];
-  assign claim = leaf_wr_i.valid && !leaf_wr_ready_o && (spacing_q == '0) && target_busy_next
-      && target_any && !target_reserved;
+  assign claim = leaf_wr_i.valid && !leaf_wr_ready_o && (spacing_q == '0)
+      && (wait_q == WaitW'(ClaimAfter)) && target_busy_next && target_any && !target_reserved;
 
   always_comb begin
     blocked = '0;
@@ -564,6 +569,17 @@ module ud_score
       spacing_q <= SpacingW'(ClaimSpacing - 1);
     end else if (spacing_q != '0) begin
       spacing_q <= spacing_q - 1'b1;
+    end
+  end
+
+  // Count the cycles the write loses to reads once the spacing allows it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else if (!leaf_wr_i.valid || leaf_wr_ready_o) begin
+      wait_q <= '0;
+    end else if ((spacing_q == '0) && (wait_q != WaitW'(ClaimAfter))) begin
+      wait_q <= wait_q + 1'b1;
     end
   end
 
@@ -617,19 +633,8 @@ module ud_score
       leaving[finish_job] |-> !order_blocked[finish_job])
   else $error("ud_score: job leaves ahead of an older job of its tenant");
 
-  // Host write waiting time and the trees that need its sub-bank
-  logic [8:0] write_wait_q;
-  logic       target_needed;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_wait_q <= '0;
-    end else if (!leaf_wr_i.valid || leaf_wr_ready_o) begin
-      write_wait_q <= '0;
-    end else if (!write_wait_q[8]) begin
-      write_wait_q <= write_wait_q + 1'b1;
-    end
-  end
+  // Trees that need the host write's sub-bank
+  logic target_needed;
 
   always_comb begin
     target_needed = load && (request_trees[leaf_wr_i.bank][leaf_wr_i.sub] != '0)
@@ -712,9 +717,16 @@ module ud_score
 
   a_claim_after_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      leaf_wr_i.valid && !leaf_wr_ready_o && write_wait_q[8] && target_busy_next && target_any
-      && !target_reserved |-> claim)
-  else $error("ud_score: host write waited 256 cycles past a cycle it could take");
+      leaf_wr_i.valid && !leaf_wr_ready_o && (spacing_q == '0) && (wait_q == WaitW'(ClaimAfter))
+      && target_busy_next && target_any && !target_reserved |-> claim)
+  else
+    $error(
+        "ud_score: host write waited past %0d lost cycles and a cycle it could take", ClaimAfter
+    );
+
+  a_claim_waited :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> wait_q == WaitW'(ClaimAfter))
+  else $error("ud_score: host write claimed before losing %0d cycles", ClaimAfter);
 
   for (genvar j = 0; j < NumJobs; j++) begin : g_check_job
     a_done_drained :
