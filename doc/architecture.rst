@@ -120,22 +120,40 @@ takes its place, and the freed port loads the following context once its
 last grant is two cycles old, so a row always reads the vector of its
 own context.
 
-A row window holds the head row and the row after it, with their feature
-masks. The two windows of a tenant share one read of each bank's row
-table per cycle. A load takes the read first, then the port that the bank
-serves, then the other port. A load always reads the head row at once,
-and a window refills in the cycle of its grant, so the served port can
-take a grant every cycle. Only when a load takes the read in the cycle
-that empties the served port's window is that port's next row ready a
-cycle later. A window that was loaded, or bound in the cycle after its
-prefetch, holds one row while it is granted every cycle, so the next load
-of the other port costs it a cycle.
+A row window holds up to three row masks in a ring, the head row and
+the two after it. The two windows of a tenant share one read of each
+bank's row table per cycle. The port that the bank serves takes the read
+first while its window holds fewer than two rows and it has rows left to
+fetch. A load comes next, then the served port, then the other port. A
+load empties its windows. Each bank's first row is read in the load
+cycle if the load gets that bank's read, and in a later cycle otherwise.
+A window refills whenever a slot is free, so the served port can take a
+grant every cycle, and a load of the other port never empties it.
+
+A grant is not applied to the window in its own cycle. The window
+registers the pop and retires the head in the next cycle, and until then
+it presents the row after the head, its count less one and its head row
+number plus one. The grant comes from a bank arbiter that reads the
+ready bits of every tenant, so this keeps the path from one tenant's
+readiness through the arbiter to another tenant's window to a single
+flop.
 
 A message bound while the tenant is idle issues from the prefetched
-window in its bind cycle. A message bound while another context still
-holds a port is loaded in the next cycle, so its first row is granted two
-cycles after the bind at the earliest. The ``bubble_one_beat`` and
-``bubble_one_beat_pairs`` unit tests show both delays.
+window in its bind cycle. The prefetch is tagged with the model slot it
+was read for and counts only while that slot is the active one, so a
+commit makes the next message load its own model's rows. A row-table
+write drops the prefetch. A tenant that owns wheel slots and is not
+backlogged keeps that prefetch on its free younger port also while the
+older port is busy, so its messages issue in their bind cycle as well.
+In every bank where such a tenant owns slots it is granted only in them,
+so there its earlier start moves no other tenant's grants. For every
+other tenant, a message bound while another context still holds a port
+is loaded in the next cycle, and its first row is granted two cycles
+after the bind at the earliest. These tenants do not get the early start
+because they are served by deficit round robin, where it only reorders
+grants. In the unit ``line_rate`` run on seed 3115 it cost the lagging
+tenant 15 overflow drops. The ``bubble_one_beat`` unit test, whose tenant
+owns no slots, shows the delay.
 
 A context that ends without finishing (dropped as truncated, void or
 faulted) stays allocated until its last granted row has merged, so a
@@ -143,13 +161,16 @@ later message can never receive a stale merge.
 
 Each bank's head row keeps a flag for its one prefix pass and a
 three-stage record of where that pass is in the pipeline. A prefix pass
-whose merge comes back resolved retires the head row in the merge cycle.
+whose merge comes back resolved retires the head row in the merge cycle,
+unless a full pass of that row has already been granted. A registered pop
+clears the record, so a row is retired once, by whichever of its passes
+comes first, and a later resolved merge of the same row retires nothing.
 The scheduler keeps, per bank, the compare and merge stages of every
 pass, so that a full pass granted while the prefix pass of its row is in
 flight counts toward completion only when the prefix pass comes back
 unresolved. The row compares behind this are made in the grant cycle,
-between the winner's head row and the stages the prefix passes will have
-reached, and registered with the grant, so that the count of a pass being
+between the winner's tenant, context and head row and those of the
+prefix passes at the stages they will have reached, and registered with the grant, so that the count of a pass being
 presented comes from registers. Each context keeps two counts. Passes in
 flight gate the freeing of a dropped context, so a late redundant merge
 never reaches a reused context. Deciding passes gate scoring.

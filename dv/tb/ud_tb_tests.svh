@@ -59,13 +59,14 @@ class ud_tb_tests;
       "cancels_tenants": test_cancels_tenants();
       "dr7_isolation_bad_frame": test_dr7_isolation_bad_frame();
       "jumbo_bad_close": test_jumbo_bad_close();
-      "host_claim_rows": test_host_claim_forced(1'b0);
-      "host_claim_leaves": test_host_claim_forced(1'b1);
+      "host_claim_rows": test_host_claim_rows();
+      "host_claim_leaves": test_host_claim_leaves();
       "dr2_queue_race": test_dr2_queue_race();
       "backlog_timing": test_backlog_timing();
       "reset_ports": test_reset_ports();
       "review_load_window": test_review_load_window();
       "review_claim_isolation": test_review_claim_isolation();
+      "release_share": test_release_share();
       default: env.log.error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1188,4 +1189,5 @@ class ud_tb_tests;
   `include "ud_tb_tests_errors.svh"
   `include "ud_tb_tests_closure.svh"
   `include "ud_tb_tests_review.svh"
+  `include "ud_tb_tests_release.svh"
 endclass
