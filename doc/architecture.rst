@@ -187,9 +187,13 @@ fit its share.
 
 Leaf RAM writes are claimed in ``ud_score`` two cycles ahead. A claim
 blocks the exit request that the target sub-bank would send, so the leaf
-RAM is idle when the write reaches it. It is taken only when every job
-and request that needs the sub-bank belongs to a tenant whose queue holds
-an entry and is not urgent. The tenants' queue flags come from
+RAM is idle when the write reaches it. A write first waits for an idle
+cycle of its sub-bank, and claims only after it has lost 254 cycles to
+reads once its spacing allows, so that with the two cycles of the claim
+it loses at most 256. A claim is taken only when every job and request
+that needs the sub-bank belongs to a tenant whose queue holds an entry
+and is not urgent. An older job of a tenant takes the urgency of its
+younger ones, so no read of a tenant with an urgent job is held. The tenants' queue flags come from
 ``queued_o`` of ``ud_sched``, which is decoded from the queue registers
 and so stays off the path to ``score_ready_o``.
 

@@ -490,8 +490,8 @@ The last column of the table names the simulation twin of each job.
        scoring jobs)
      - A host leaf write loses at most 256 cycles to tenant reads once
        the one-in-64 spacing allows it, and is taken within 319 cycles
-       of its request. It actually loses at most two, because a claim
-       frees the sub-bank two cycles later. Every tenant is backlogged
+       of its request. The claim comes after 254 lost cycles and frees
+       the sub-bank two cycles later. Every tenant has a queued entry
        and no admission is urgent. The reads are otherwise free, so a
        sub-bank requested in every cycle is included.
      - k-induction at depth 4 (yices), with the wait counts tied to the
@@ -617,14 +617,15 @@ a claimed write is taken in the first cycle without a grant. It does not
 assert the 256-cycle bound, because the bound holds only while every
 tenant is backlogged, which a bind file cannot see.
 
-Host leaf writes are proved by ``ud_formal_leaf``. The leaf side claims a
-sub-bank as soon as the spacing allows it and the next read of the
-sub-bank serves backlogged tenants only, so a write is taken at most two
-lost cycles after the spacing allows it. ``ud_score_leaf_sva`` counts
-the lost cycles that are not reserved for a tenant inside its share and
-checks that no more than two are lost. It checks the 319-cycle bound
-only for a wait in which every tenant stayed backlogged and no job was
-urgent, because ``ud_score`` sees both conditions.
+Host leaf writes are proved by ``ud_formal_leaf``. The leaf side waits
+for an idle cycle of its sub-bank and claims a read of tenants with queued
+work only after the write has lost 254 cycles once its spacing allows it,
+so the write loses at most 256. The job fails on a copy that claims after
+255. ``ud_score_leaf_sva`` counts the lost cycles that are not reserved
+for a tenant inside its share and checks that no more than 256 are lost.
+It checks the 319-cycle bound only for a wait in which every tenant kept
+a queued entry and no job was urgent, because ``ud_score`` sees both
+conditions.
 
 Mutation testing
 ----------------

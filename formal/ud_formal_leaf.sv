@@ -18,6 +18,7 @@ module ud_formal_leaf
 );
 
   localparam int unsigned TallyW = 10;
+  localparam logic [7:0] ClaimAfter = 8'd254;
   localparam int unsigned SpacingW = 6;
 
   logic                          rst_n;
@@ -66,6 +67,7 @@ module ud_formal_leaf
       .tenant_cfg_i   (tenant_cfg),
       .desc_i         (desc),
       .backlogged_i   ('1),
+      .queued_i       ('1),
       .frame_i        (frame_i),
       .tree_wr_i      (tree_wr_i),
       .leaf_wr_i      (leaf_wr_i),
@@ -118,8 +120,9 @@ module ud_formal_leaf
       p_lost : assert (lost_q <= TallyW'(WaitBound));
       p_write_bound : assert (pending_q <= TallyW'(WriteBound));
 
-      // A claim frees the sub-bank for the write two cycles later, so at most two cycles are lost
-      p_lost_two : assert (lost_q <= TallyW'(2));
+      // The write claims only after losing 254 cycles, and its claim frees the sub-bank two cycles
+      // later
+      p_claim_late : assert (!claim_q || lost_q >= TallyW'(255));
 
       // Inductive strengthening: the waits follow the spacing counter, and a claim stops the
       // next read of its sub-bank
@@ -133,6 +136,10 @@ module ud_formal_leaf
       p_claimed : assert (!claimed_q || claim_q || (pending && leaf_wr_ready));
       p_lost_late : assert (lost_q == '0 || spacing == '0 || claimed_q);
       p_idle : assert (pending_q != '0 || lost_q == '0);
+      p_wait :
+      assert (lost_q >= TallyW'(u_dut.wait_q)
+          && (lost_q == TallyW'(u_dut.wait_q) || u_dut.wait_q == ClaimAfter)
+          && (claimed_q || lost_q <= TallyW'(ClaimAfter) + TallyW'(2)));
     end
   end
 

@@ -13,7 +13,7 @@ module ud_score_leaf_sva
 );
 
   localparam int unsigned TallyW = 10;
-  localparam logic [TallyW-1:0] LostBound = TallyW'(2);
+  localparam logic [TallyW-1:0] LostBound = TallyW'(256);
   localparam logic [TallyW-1:0] WriteBound = TallyW'(319);
 
   logic              lost;
@@ -21,11 +21,11 @@ module ud_score_leaf_sva
   logic [TallyW-1:0] lost_q;
   logic              shared_q;
 
-  // A cycle is lost when the spacing allows the write and a backlogged tenant's read holds its
-  // sub-bank
+  // A cycle is lost when the spacing allows the write and a read of a tenant with queued work holds
+  // its sub-bank
   assign lost = leaf_wr_valid_i && !leaf_wr_ready_o && (spacing_q == '0) && !target_reserved;
 
-  // Count the cycles a write waits and loses, and note whether every tenant stayed backlogged
+  // Count the cycles a write waits and loses, and note whether every tenant kept a queued entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
@@ -65,6 +65,6 @@ bind ud_score ud_score_leaf_sva u_score_leaf_sva (
     .leaf_wr_ready_o(leaf_wr_ready_o),
     .spacing_q(spacing_q),
     .target_reserved(target_reserved),
-    .shared_i       ((&backlogged_i) && ((job_valid_q & job_urgent_q) == '0)
+    .shared_i       ((&queued_i) && ((job_valid_q & job_urgent_q) == '0)
         && !(score_req_i.valid && score_req_i.urgent))
 );
