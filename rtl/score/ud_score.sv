@@ -16,7 +16,9 @@ module ud_score
     input  ud_tenant_cfg_t                  tenant_cfg_i   [NumTenants],
     input  ud_desc_t                        desc_i         [NumTenants][          2],
     // verilator lint_on UNUSEDSIGNAL
+    // Only the checks read the backlog flag
     input  logic           [NumTenants-1:0] backlogged_i,
+    input  logic           [NumTenants-1:0] queued_i,
     input  ud_frame_t                       frame_i,
     input  ud_tree_wr_t                     tree_wr_i,
     input  ud_leaf_wr_t                     leaf_wr_i,
@@ -35,6 +37,9 @@ module ud_score
   localparam int unsigned PartW = LeafValW + SlotW;
   localparam int unsigned ClaimSpacing = 64;
   localparam int unsigned SpacingW = $clog2(ClaimSpacing);
+  // A claim frees the sub-bank two cycles later, so claiming after 254 lost cycles loses 256
+  localparam int unsigned ClaimAfter = 254;
+  localparam int unsigned WaitW = $clog2(ClaimAfter + 1);
 
   typedef logic [NumBanks-1:0][NumSubBanks-1:0][SubSlots-1:0] tree_set_t;
 
@@ -118,6 +123,7 @@ module ud_score
   logic                                                                      target_reserved;
   logic                                                                      target_busy_next;
   logic         [  SpacingW-1:0]                                             spacing_q;
+  logic         [     WaitW-1:0]                                             wait_q;
 
   // ---------------------------------------------------------------------------
   // Priority: urgent tenants first, then the oldest admission
@@ -523,9 +529,11 @@ module ud_score
   assign leaf_wr_ready_o = |bank_wr_ready;
 
   // Hold back the tree that the target sub-bank would serve, so that the write finds its RAM idle
-  // two cycles later. Only a cycle that serves backlogged tenants alone is taken, at most one in
-  // 64, and only when the RAM is not already free in the next cycle. The sub-bank is reserved in a
-  // cycle in which a tree of an urgent job or of a tenant that is not backlogged now needs it.
+  // two cycles later. Only a cycle that serves tenants with queued entries alone is taken, at most
+  // one in 64, after the write has lost 254 cycles to reads, and only when the RAM is not already
+  // free in the next cycle. The sub-bank is
+  // reserved in a cycle in which a tree of an urgent job or of a tenant with an empty queue needs
+  // it, because a tenant backlogged only by two arrived contexts can still be inside its share.
   // The jobs' part comes from registers, so that the request adds only a few gates.
   always_comb begin
     target_jobs_need = 1'b0;
@@ -533,7 +541,7 @@ module ud_score
     for (int j = 0; j < NumJobs; j++) begin
       if (job_valid_q[j] && (job_pending_q[j][leaf_wr_i.bank][leaf_wr_i.sub] != '0)) begin
         target_jobs_need = 1'b1;
-        if (urgent[j] || !backlogged_i[job_tag_q[j].tenant]) begin
+        if (urgent[j] || !queued_i[job_tag_q[j].tenant]) begin
           target_jobs_reserved = 1'b1;
         end
       end
@@ -543,10 +551,10 @@ module ud_score
   assign target_request_need = load && (request_trees[leaf_wr_i.bank][leaf_wr_i.sub] != '0);
   assign target_any = target_jobs_need || target_request_need;
   assign target_reserved = target_jobs_reserved || (target_request_need
-      && (score_req_i.urgent || !backlogged_i[score_req_i.tag.tenant]));
+      && (score_req_i.urgent || !queued_i[score_req_i.tag.tenant]));
   assign target_busy_next = exit_valid_q[leaf_wr_i.bank][leaf_wr_i.sub];
-  assign claim = leaf_wr_i.valid && !leaf_wr_ready_o && (spacing_q == '0) && target_busy_next
-      && target_any && !target_reserved;
+  assign claim = leaf_wr_i.valid && !leaf_wr_ready_o && (spacing_q == '0)
+      && (wait_q == WaitW'(ClaimAfter)) && target_busy_next && target_any && !target_reserved;
 
   always_comb begin
     blocked = '0;
@@ -561,6 +569,17 @@ module ud_score
       spacing_q <= SpacingW'(ClaimSpacing - 1);
     end else if (spacing_q != '0) begin
       spacing_q <= spacing_q - 1'b1;
+    end
+  end
+
+  // Count the cycles the write loses to reads once the spacing allows it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else if (!leaf_wr_i.valid || leaf_wr_ready_o) begin
+      wait_q <= '0;
+    end else if ((spacing_q == '0) && (wait_q != WaitW'(ClaimAfter))) begin
+      wait_q <= wait_q + 1'b1;
     end
   end
 
@@ -614,19 +633,8 @@ module ud_score
       leaving[finish_job] |-> !order_blocked[finish_job])
   else $error("ud_score: job leaves ahead of an older job of its tenant");
 
-  // Host write waiting time and the trees that need its sub-bank
-  logic [8:0] write_wait_q;
-  logic       target_needed;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_wait_q <= '0;
-    end else if (!leaf_wr_i.valid || leaf_wr_ready_o) begin
-      write_wait_q <= '0;
-    end else if (!write_wait_q[8]) begin
-      write_wait_q <= write_wait_q + 1'b1;
-    end
-  end
+  // Trees that need the host write's sub-bank
+  logic target_needed;
 
   always_comb begin
     target_needed = load && (request_trees[leaf_wr_i.bank][leaf_wr_i.sub] != '0)
@@ -655,10 +663,10 @@ module ud_score
       for (int h = 0; h < NumSubBanks; h++) begin
         winner_any[b][h] = request_win[b][h] || (win[b][h] != '0);
         reserved[b][h] = load && (request_trees[b][h] != '0)
-            && (score_req_i.urgent || !backlogged_i[score_req_i.tag.tenant]);
+            && (score_req_i.urgent || !queued_i[score_req_i.tag.tenant]);
         for (int j = 0; j < NumJobs; j++) begin
           if (job_valid_q[j] && (job_pending_q[j][b][h] != '0)
-              && (urgent[j] || !backlogged_i[job_tag_q[j].tenant])) begin
+              && (urgent[j] || !queued_i[job_tag_q[j].tenant])) begin
             reserved[b][h] = 1'b1;
           end
         end
@@ -676,6 +684,25 @@ module ud_score
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> !target_needed)
   else $error("ud_score: host write took a cycle that a tenant inside its share needs");
 
+  // Check the held read's tenant against the queue flag
+  logic held_queued;
+
+  always_comb begin
+    held_queued = 1'b1;
+    if (request_win[leaf_wr_i.bank][leaf_wr_i.sub] && !queued_i[score_req_i.tag.tenant]) begin
+      held_queued = 1'b0;
+    end
+    for (int j = 0; j < NumJobs; j++) begin
+      if (win[leaf_wr_i.bank][leaf_wr_i.sub][j] && !queued_i[job_tag_q[j].tenant]) begin
+        held_queued = 1'b0;
+      end
+    end
+  end
+
+  a_claim_queued_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> held_queued)
+  else $error("ud_score: host write held the leaf read of a tenant with an empty queue");
+
   a_claim_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim |=> !claim [* ClaimSpacing - 1])
   else $error("ud_score: two host write claims within %0d cycles", ClaimSpacing);
@@ -690,9 +717,16 @@ module ud_score
 
   a_claim_after_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      leaf_wr_i.valid && !leaf_wr_ready_o && write_wait_q[8] && target_busy_next && target_any
-      && !target_reserved |-> claim)
-  else $error("ud_score: host write waited 256 cycles past a cycle it could take");
+      leaf_wr_i.valid && !leaf_wr_ready_o && (spacing_q == '0) && (wait_q == WaitW'(ClaimAfter))
+      && target_busy_next && target_any && !target_reserved |-> claim)
+  else
+    $error(
+        "ud_score: host write waited past %0d lost cycles and a cycle it could take", ClaimAfter
+    );
+
+  a_claim_waited :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> wait_q == WaitW'(ClaimAfter))
+  else $error("ud_score: host write claimed before losing %0d cycles", ClaimAfter);
 
   for (genvar j = 0; j < NumJobs; j++) begin : g_check_job
     a_done_drained :
