@@ -291,8 +291,9 @@ specification only.
        most once in 64 cycles.
      - Assertions in ``ud_score``, and a probe of 200,000 cycles with up to
        eight saturating tenants that is not in the suite.
-       ``host_claim_leaves`` writes leaves beside two backlogged tenants but
-       does not yet reach the forced claim (a known issue).
+       ``host_claim_leaves`` reads a sub-bank in every cycle beside three
+       backlogged tenants and reaches the forced claim, whose write is
+       answered 258 cycles after its W beat.
    * - R3-13
      - A field of the feature mask that no node tests is cut off, yet the
        context finishes and its record goes out, or not, depending on other
@@ -464,8 +465,8 @@ decision, one cycle before ``grant_o`` is valid.
        passes the tenants' queue flags to ``ud_score`` through the top.
        The assertion ``a_claim_queued_only`` checks the tenant of every
        held read. No test has been shown to reach the case.
-     - ``host_claim_leaves`` (top level, known issue, not shown to reach
-       the case)
+     - ``host_claim_leaves`` (top level, passes, but not shown to reach
+       this case)
 
 Review of the closure changes
 -----------------------------

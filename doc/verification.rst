@@ -220,9 +220,11 @@ final line with its pass and fail counts.
      - Top
      - Leaf writes to a leaf sub-bank that three backlogged tenants read in
        every cycle, beside the same tenant inside its share. A run without
-       the writes gives the reads per cycle and the timing of every record,
-       and a write answered within 256 cycles of its W beat must move no
-       record against it.
+       the writes gives the reads per cycle and the timing of every record.
+       A write answered within 256 cycles of its W beat must move no record
+       against it, and every write must be answered within 319 cycles. The
+       first write is answered 258 cycles after its W beat, by the forced
+       claim.
    * - ``dr2_queue_race``
      - Top
      - A message queued behind four busy contexts while one frees, and the
@@ -652,14 +654,6 @@ in the README until a test kills them or a proof shows them equivalent.
 
 Still to be written
 -------------------
-
-In ``host_claim_leaves`` three backlogged tenants read leaf sub-bank 0 of
-bank 0 in every cycle (4,818 reads by the records presented in 4,819
-cycles). The first leaf write there is answered 4 cycles after its W
-beat, and a record of a backlogged tenant moves 6 cycles later against the
-run without writes, so the write took a read cycle before waiting 256
-cycles. The test is listed as a known issue. Leaf write progress is
-proved by ``ud_formal_leaf``.
 
 The unit case ``bubble_one_beat`` gives a tenant without wheel slots
 one-beat messages a few cycles apart. Such a tenant loads a message bound
