@@ -355,16 +355,18 @@ decision, one cycle before ``grant_o`` is valid.
        owner's grant in its own slot only while the owner's queue holds
        an entry, so the tenant of this case keeps its slot and the
        two-context clause still counts for deficit round robin. The
-       scheduler bench shows owners granted under claims, and no
-       top-level test has reached the case yet. The specification's claim
+       scheduler bench shows owners granted under claims, and
+       ``review_claim_isolation`` now puts forced row commits at 12 of the
+       16 phases of the case, where the tenant keeps 21 cycles against 21
+       alone (25 before the fix) with its 768 records identical. The
+       specification's claim
        bound now holds while the queue of every slot owner of the bank
        holds an entry. Leaf-write claims follow the same rule (R4-5). The
        priority at the shared stages still reads the full backlog flag and
        remains open, so such a tenant can lose its priority at leaf reads
        and at the output in the same cycles.
      - ``claim_owner`` (``test-sched``), ``host_claim_rows``,
-       ``review_claim_isolation`` (top level, does not reach the case's
-       phases yet)
+       ``review_claim_isolation`` (top level)
    * - R4-2
      - A tenant owns every slot of bank 0 and has the budget's eight rows
        there. A message of 8 bytes arrives in one beat in cycle *X* and is
