@@ -59,6 +59,7 @@ module tb_ud_sched;
       .release_i     (release_ctx),
       .out_credit_i  (out_credit),
       .backlogged_o  (backlogged),
+      .queued_o      (),
       .slot_busy_o   (slot_busy),
       .fault_o       (fault),
       .evt_o         (evt)
