@@ -242,14 +242,15 @@ The margin was then dropped, as in the run that passed.
 | `ud_sched` | 26,141 | 3,196 | 16 (1,634 µm²) | 39.2% | +233.5 | +5.0 | +58.1 | 0 | 0 | 128 min of steps, 2 threads | 8.75 GiB |
 | `ud_leafvec` | 8,430 | 1,146 | 0 | 38.5% | +1,034.3 | +37.5 | +16.8 | 0 | 0 | 45 min of steps, 3 threads | 3.58 GiB |
 | `ud_egress` | 13,886 | 1,953 | 0 | 37.2% | +490.1 | +29.9 | +36.9 | 0 | 0 | 72 min of steps, 3 threads | 5.18 GiB |
+| `ud_regs` | 19,465 | 2,453 | 0 | 40.5% | +777.8 | +39.7 | +33.5 | 0 | 0 | 91 min of steps, 3 threads | 6.44 GiB |
 
 The run time is the sum of the flow's steps on a busy machine, and the
 peak memory is that of the detailed router, so `make pnr` runs one flow
 at a time by default.
 
-`ud_leafvec` and `ud_egress` passed every check of `make pnr` on this
-build's RTL, with no hold margin and no change to the flow. Neither has
-a RAM macro at the layout size. `ud_regs`, `ud_cmp`, `ud_ingress`,
+`ud_leafvec`, `ud_egress` and `ud_regs` passed every check of `make pnr`
+on this build's RTL, with no hold margin and no change to the flow. None
+of them has a RAM macro at the layout size. `ud_cmp`, `ud_ingress`,
 `ud_decide` and `ud_score` have no layout figures yet.
 
 `make gates` synthesizes the top at the layout size in the flow and
