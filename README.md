@@ -290,74 +290,80 @@ tried on an earlier netlist.
 
 ## Known issues
 
-Each line is a feature not yet built, a target not yet met or measured,
-or a weakness found by a test, a probe or by reading the design.
+Each line is a target not met, or a weakness found by a test, a proof, a
+probe or by reading the design. Every feature is built.
 
-- Timing: the whole top meets 2.56 ns by only 70.5 ps at WC (`make synth`).
-  Its worst path runs from a tenant setting in `ud_regs`, through a chain
-  of ten buffers, one tenant's readiness and a bank arbiter, into another
-  tenant's head-row window. The path through the score request into the
-  job registers of `ud_score`, which missed by 667.5 ps, now meets.
-- Timing: `ud_score` on its own meets by 56.3 ps, on a path to
-  `score_ready_o` at the 30% output budget. Synthesis buffers the
-  high-fanout net of the job control as a chain of about twenty buffers,
-  each driving ten loads, where a tree would do.
-- Timing: `ud_sched` timed on its own misses by 351.1 ps under the unit
-  constraints, on a path from an ingress input at its 30% input budget
-  through one tenant's readiness, a bank arbiter and another tenant's
-  head-row window. In the whole top, where the ingress drives that input
-  from registers, the same kind of path is the worst one and meets.
-  A tenant timed alone now meets 2.56 ns (+91.0 ps).
-- The unit constraints give 30% of the period to inputs and 30% to
-  outputs, so a path with logic on both sides of a unit boundary can take
-  up to 140% of the period and still pass both unit runs. Only the top
-  run times such paths, and the layout, which is unit by unit, does not.
-- Nets between units are not repaired. A unit output that drives several
-  units, and the top's own logic, keep the sizing of the unit runs.
-- The linked `ud_cmp` and `ud_sched` use the netlists of bank 0 and
-  tenant 0 for all eight. The row-write select of bank b compares the
+- Timing: `ud_sched` timed on its own misses 2.56 ns by 165.3 ps under the
+  unit constraints (`make synth`). Its worst paths start at an ingress
+  input at the 30% input budget and run through one tenant's readiness and
+  a bank arbiter into the arbiter's own registers, so readiness and
+  arbitration share one cycle. In the whole top, where the ingress drives
+  those inputs from registers, the same paths meet. A tenant timed alone
+  misses by 33.8 ps, on a path from an input through the prefetch load and
+  the row-table read priority into a row window's fault flag. Two rounds
+  of fixes were made on the scheduler (registered queue decisions, then a
+  registered window pop with a three-row window), which took the unit from
+  -2,044 ps to -165.3 ps. Closing the rest needs the grant decided a cycle
+  after readiness, which costs a cycle of latency.
+- Timing: the unit constraints give 30% of the period to inputs and 30%
+  to outputs, so a path with logic on both sides of a unit boundary can
+  take up to 140% of the period and still pass both unit runs. Only the
+  whole-top run times such paths. The layout, which is unit by unit, does
+  not.
+- Timing: nets between units are not repaired. A unit output that drives
+  several units, and the top's own logic, keep the sizing of the unit
+  runs.
+- Timing: the linked `ud_cmp` and `ud_sched` use the netlists of bank 0
+  and tenant 0 for all eight. The row-write select of bank b compares the
   bank field with b instead of 0, which changes the input polarity of one
   gate on a path with about +590 ps slack. This was read from the source
   and from the elaborated banks 0 and 5, and has not been timed bank by
   bank.
-- Layout: `make pnr` has passed for `ud_sched` only, laid out from the
-  scheduler RTL before this build's timing change, with hold at the fast
-  corner met by 5 ps. A second layout on this build's RTL, with a 20 ps
-  hold margin, stopped at the clock-tree step's buffer limit. The other
-  seven units have not been laid out.
-- A scheduler tenant reads each bank's row table once for both of its row
-  windows. Sharing one read per bank and port across tenants, which would
-  shrink the scheduler further, was not done.
+- Scheduler size: a tenant reads each bank's row table once for both of
+  its row windows. One read per bank and port shared by all tenants was
+  not built, because all eight tenants need their head rows' masks in the
+  same cycle for readiness, and a shared port would make one tenant's
+  window refill wait on another's, which the isolation target forbids.
 - Latency: a tenant without wheel slots loads a message bound while its
   previous one still holds an operand port in the cycle after the bind,
   so its first rows go up to two cycles late (`bubble_one_beat`, review
-  row R4-2). A tenant that owns slots and is not backlogged issues such a
-  message in its bind cycle from a window prefetched on its free port.
-  The same prefetch for every tenant caused overflow drops in the
-  scheduler bench's line-rate run and was not kept. By reading of the
-  design, a message that starts right after a host row write of any
-  tenant is still loaded late, which can also touch the isolation bound
-  while tables load.
-- Isolation: a tenant inside its share counts as backlogged while two of
-  its contexts hold fully arrived messages with rows left, so a forced
-  host row write can take one of its owned slots (review row R4-1). Its
-  test measured 25 cycles against 21 alone before the bank's claim moved a
-  cycle earlier. Since then the test's writes no longer land at the
-  case's phases, and it stops on that check (`review_claim_isolation`).
-- No stimulus found so far keeps a leaf sub-bank busy for 256 cycles, so
-  the forced leaf-write claim is not reached at the top level
-  (`host_claim_leaves`) and leaf writes have no progress proof. The claim
-  is checked by the assertions of `ud_score`.
-- Proofs: the queue's order (entries leave in the order they were
-  reserved, and an overflow drops the oldest) is checked in simulation
-  only, because its induction step did not finish. The egress proof is
-  bounded at depth 12 and covers records of the open frame only.
-  The tenant's admission order is proved bounded from reset at depth 11
-  only, and drops are not part of that property.
-- A tenant's drop can be counted before the record of an older message
-  of the same tenant leaves. The specification now states that the order
-  between drop counts and records is free, while the requirements ask for
-  one decision or one counted drop per message in per-tenant order.
+  row R4-2). Such a tenant has no reserved share, so the latency target
+  does not cover it. The same early start for every tenant caused
+  overflow drops in the scheduler bench's line-rate run and was not kept.
+  By reading of the design, a message that starts right after a host row
+  write of any tenant is still loaded a cycle late, because a row-table
+  write drops the prefetch.
+- Isolation: a tenant inside its share can count as backlogged for a few
+  cycles while two of its contexts hold fully arrived messages with rows
+  left. Host row and leaf claims now leave such a tenant its cycles
+  (review rows R4-1 and R4-5), but the priority at leaf reads, the
+  cross-bank adder, decide and the output still follows the full backlog
+  flag, so such a tenant can lose its priority there in those cycles. No
+  test has shown a latency change from it.
+- Host writes: a row write waits for an idle cycle of its bank while the
+  bank's slot owners keep it busy without queuing (review row R5-6), and
+  the specification's 319-cycle bound holds only while every slot owner of
+  the bank has a queued entry. At the throughput target the gap between
+  frames gives idle cycles, so the wait ends within a frame, but this has
+  not been measured.
+- Host writes: the claim bounds count from a request that the
+  specification does not give in port terms (review row R5-7). The tests
+  count from the W beat to the B response.
+- Egress: at full load, a bad frame's cancels exceed the output's spare
+  cycles. In a probe with every tenant at its share and no pause after a
+  bad frame, the cancels backed up into the output queues and tenant 7
+  alone dropped 34 messages as overflow. `release_share` leaves 400 idle
+  cycles after its bad frame.
+- Drop order: a drop is counted when its context is freed, so a younger
+  message of the same tenant can be scored before an older message's
+  drop is counted (`ud_formal_tenant_drop_count` fails at step 4), and a
+  drop can be counted before an older message's record leaves. The
+  specification states that the order between drop counts and records is
+  free, while the requirements ask for one decision or one counted drop
+  per message in per-tenant order.
+- Proofs: the admission-order and drop-order jobs are bounded from reset
+  at depth 11, and the egress job at depth 12 for records of the open
+  frame only. The drop-order job watches one message a run.
 - The two waived mutants are proved equivalent at the reduced size only
   (`scripts/mutant_proof.sh`, outside CI). The full-size miters did not
   finish their induction step within an hour each.
@@ -369,8 +375,6 @@ or a weakness found by a test, a probe or by reading the design.
 - The scheduler's unit test shows banks idle while a queued message has a
   ready row but no free context, at eight-tenant full load. Such a row
   cannot be granted without a context, and no message is dropped.
-- `ud_sched_tenant.sv` holds 559 lines of logic, near the size limit of
-  the house style.
 - The test `commit_race` never reaches the cover point `cp_commit_race`.
   The cover is hit by `commit_type_race`, `commit_codes` and
   `write_guard`. Verilator adds up the hits of every instance of a cover,
@@ -378,3 +382,6 @@ or a weakness found by a test, a probe or by reading the design.
 - At the layout size, header types 4 to 15 count as malformed, and the
   reference model's random models still assume the full size, so only
   the smoke test runs at that size.
+- `ud_sched_tenant.sv` holds 610 lines of code ahead of its checks,
+  ports and declarations included, near the house limit of about 600
+  lines of logic.
