@@ -293,6 +293,15 @@ tried on an earlier netlist.
 Each line is a target not met, or a weakness found by a test, a proof, a
 probe or by reading the design. Every feature is built.
 
+- Timing: the whole top misses 2.56 ns by 21.4 ps at WC (`make synth`),
+  with 27 failing endpoints, all fault flags of scheduler row windows. The
+  path runs from a model setting in `ud_regs` (about 700 ps there,
+  including a buffer chain) through a tenant's prefetch load and the
+  row-table read priority to the feature-mask check of the row read. It
+  came with this build's early start for slot owners. Computing the check
+  from the stored row mask, beside the readiness test, would take the
+  check off this path, and was not done. The whole top met by 70.5 ps
+  before that change, and missed by 667.5 ps before this build.
 - Timing: `ud_sched` timed on its own misses 2.56 ns by 165.3 ps under the
   unit constraints (`make synth`). Its worst paths start at an ingress
   input at the 30% input budget and run through one tenant's readiness and
