@@ -175,7 +175,7 @@ groups of 1,000, in 2 instead of 16 minutes.
 | `ud_decide` | full | 5,075 | +412.6 | +49.6 | 0.27 GiB | `make synth` |
 | `ud_egress` | full | 94,338 | +137.9 | +36.5 | 0.59 GiB | `make synth` |
 | `ud_regs` | full | 126,045 | +770.9 | +37.3 | 0.87 GiB | `make synth` |
-| `ud_top` | full, eight units linked | 2,163,881 | -21.4 | BCHOLD | 7.08 GiB | `make synth` |
+| `ud_top` | full, eight units linked | 2,163,881 | -21.4 | +19.1 | 7.08 GiB | `make synth` |
 
 Cells are leaf instances after repair, RAM macros included, as OpenSTA
 counts them. The figures come from runs of `syn/synth.sh` with the
