@@ -54,7 +54,7 @@ help:
 	@echo "  make test          unit, model and top-level tests, then the onnxruntime check"
 	@echo "  make elab          Yosys (read_slang) elaboration: latches, loops, undriven and multiple drivers"
 	@echo "  make coverage      top-level tests with line coverage (reusing those of make test); 90% of RTL lines and branches"
-	@echo "  make formal        SymbiYosys proofs under formal/, each must pass"
+	@echo "  make formal        SymbiYosys proofs under formal/, each must pass or fail as a listed known issue"
 	@echo "  make onnx-check    top-level random test with +ONNX_DUMP, then dv/onnx/onnx_check.py"
 	@echo "  make mutants       the mutant table dv/mutants/mutants.tsv, enabled units only (IDS=3,4 for some rows)"
 	@echo "  make mutants-draw  draw the 30 mutants once (refuses when the table has rows)"
