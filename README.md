@@ -230,7 +230,7 @@ microarchitecture from the one configuration struct, with two banks of
 four rows of four lanes, four tree slots, two tenants with two contexts
 and an eight-entry queue each, four message types of four fields, eight
 classes, 64 leaf words and four output records. At that size the flow's
-synthesis maps the whole top to 98,129 cells (`make gates`), which is why
+synthesis maps the whole top to 97,847 cells (`make gates`), which is why
 it is not laid out whole. Smaller tree-slot, class, queue or output
 counts would need width changes in several units, which were not made.
 
@@ -282,11 +282,11 @@ response and `irq` to be known from the first clock edge in reset to 64
 cycles after it. The fakeram and fakeregfile macros use the models in
 `dv/gates` in both runs.
 
-`make gates` passed on this build's 98,129-cell netlist. The smoke test
-matched its 8 records in the same cycles as the RTL run, and the reset
-check found every control output known in each checked cycle. With the
-reset held high instead, the same check fails in every cycle, which was
-tried on an earlier netlist.
+`make gates` passed on this build's final RTL, whose layout-size
+netlist has 97,847 cells. The smoke test matched its 8 records, and the
+reset check found every control output known in each checked cycle. With
+the reset held high instead, the same check fails in every cycle, which
+was tried on an earlier netlist.
 
 ## Known issues
 
