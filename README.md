@@ -80,11 +80,12 @@ Mutant copies share one ccache with the main build. `make synth`,
 
 ## Release status
 
-This is release 1.0. Every feature is in, and no data corruption or hang
-is known. Two timing targets are missed after two rounds of fixes each:
-the whole top misses 2.56 ns by 21.4 ps and the scheduler timed on its
-own by 165.3 ps, both on scheduler paths. Five of the eight units have
-passed layout. Each miss is listed with its figure under known issues.
+This build is not yet release 1.0. Every feature is in, and no data
+corruption or hang is known. What is missing is timing closure of the
+scheduler and part of the layout: the whole top misses 2.56 ns by
+21.4 ps and the scheduler timed on its own by 165.3 ps, both on
+scheduler paths, and not every unit has been laid out on this build's
+RTL. Each is listed under known issues.
 
 ## Measured results
 
