@@ -248,13 +248,16 @@ After the flow, `syn/pnr_check.py` prints each unit's figures from the
 flow's reports and fails on a missing report or figure, an unrouted net,
 a router DRC violation, or a negative slack or TNS at either corner.
 
-`ud_sched`, the largest unit, passed every check of `make pnr`. It was
-laid out from the scheduler RTL as it stood before this build's timing
-change to the scheduler. A second layout of it, on this build's RTL and
-with a hold margin of 20 ps, stopped in the clock-tree step at the
-resizer's buffer limit after 4,700 hold buffers, on input-to-register
-paths whose 5% minimum input delay is short of the clock tree's latency.
-The margin was then dropped, as in the run that passed.
+The table gives every unit that has passed every check of `make pnr`.
+`ud_leafvec`, `ud_egress` and `ud_regs` passed on this build's RTL, with
+no hold margin and no change to the flow, and none of them has a RAM
+macro at the layout size. The `ud_sched` row is from a layout of an
+earlier scheduler RTL, before the scheduler's timing and latency changes
+of this build and the one before it. A later layout of it, with a hold
+margin of 20 ps,
+stopped in the clock-tree step at the resizer's buffer limit after 4,700
+hold buffers, on input-to-register paths whose 5% minimum input delay is
+short of the clock tree's latency, so the flow has no margin.
 
 | Unit | Cells | Cell area (µm²) | Macros | Utilization | WC setup (ps) | BC hold (ps) | WC hold (ps) | Route DRC | Unrouted nets | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -267,10 +270,10 @@ The run time is the sum of the flow's steps on a busy machine, and the
 peak memory is that of the detailed router, so `make pnr` runs one flow
 at a time by default.
 
-`ud_leafvec`, `ud_egress` and `ud_regs` passed every check of `make pnr`
-on this build's RTL, with no hold margin and no change to the flow. None
-of them has a RAM macro at the layout size. `ud_cmp`, `ud_ingress`,
-`ud_decide` and `ud_score` have no layout figures yet.
+Layouts of `ud_sched` and `ud_cmp` on this build's RTL were still in
+detailed routing when these figures were taken. Those of `ud_ingress`,
+`ud_decide` and `ud_score` were stopped before routing finished, to
+leave memory for the CI run, so these units have no layout figures.
 
 `make gates` synthesizes the top at the layout size in the flow and
 checks its netlist twice. The smoke test runs in Verilator with the
@@ -315,6 +318,13 @@ probe or by reading the design. Every feature is built.
   registered window pop with a three-row window), which took the unit from
   -2,044 ps to -165.3 ps. Closing the rest needs the grant decided a cycle
   after readiness, which costs a cycle of latency.
+- Layout: `make pnr` has passed on this build's RTL for `ud_leafvec`,
+  `ud_egress` and `ud_regs` only. `ud_sched` passed on an earlier RTL.
+  `ud_sched`, `ud_cmp`, `ud_ingress`, `ud_decide` and `ud_score` have no
+  layout on this build's RTL, so a release layout is still to be run.
+  `ud_leafvec` meets hold at the slow corner by 16.8 ps, and every
+  unit's fast-corner hold slack is 30 to 40 ps, with no margin in the
+  flow.
 - Timing: the unit constraints give 30% of the period to inputs and 30%
   to outputs, so a path with logic on both sides of a unit boundary can
   take up to 140% of the period and still pass both unit runs. Only the
