@@ -114,26 +114,31 @@ test that `make test` runs on seed 1.
 | One tenant, random 32-tree model, random messages at line rate | every record matches | 2,122 records matched | `random_line_rate` |
 | Reference model against onnxruntime | exact sums | 2,142 vectors equal | `onnx-check` |
 
-The last clean-clone run of `.ci/run` on eight cores, with a layout run
-sharing the machine, took 1,991 s: lint 75 s, test 472 s, elab 81 s,
-coverage 3 s, formal 281 s and mutants 1,064 s. Its `make test` ended with
-`540 passed, 5 failed`, the five failures being the known issues listed
-below (`host_claim_leaves`, `review_load_window`, `review_claim_isolation`
-and the scheduler bench's `bubble_one_beat` and `bubble_one_beat_pairs`),
-over 47 top-level test runs, the unit and model suites, and 2,142 vectors
-of the onnxruntime check. On two cores the same run is estimated at about
-an hour from the CPU time of its parts, which has not been measured.
+The last clean-clone run of `.ci/run` on eight cores, with four layout
+runs sharing the machine, took 2,931 s: lint 79 s, test 832 s, elab 147 s,
+coverage 4 s, formal 371 s and mutants 1,483 s. Its `make test` ended
+with `546 passed, 1 failed`, the failure being the listed known issue
+`bubble_one_beat` of the scheduler bench, over 50 top-level test runs,
+the unit and model suites, and the onnxruntime check. Every target
+passed except `make mutants`, where the new row 37 survived the tests
+first named for it. Its catching test is now `bucket`, which kills it
+(`make mutants IDS=37`), and the full run has not been repeated since.
+On two cores the run is estimated at about an hour from the CPU time of
+its parts, which has not been measured.
 
-`make coverage` measured 98.9% of RTL lines (2,148 of 2,171) and 98.6% of
-branches (1,320 of 1,339) as Verilator counts them, and every one of the
+`make coverage` measured 98.9% of RTL lines (2,167 of 2,190) and 98.6% of
+branches (1,343 of 1,362) as Verilator counts them, and every one of the
 44 cover properties of the test plan's cover points was hit, with no
-waiver. `make formal` runs 10 SymbiYosys jobs, every one passing (see the test plan).
-`make mutants` runs the 30 planted faults of `dv/mutants/mutants.tsv`.
-In that run 28 were killed and the two waived rows survived. They are
-proved equivalent at the reduced size only, because the full-size miters
-did not finish in an hour each. Row 10's line had been rewritten for the
-layout size, so the row left the table and row 36 was drawn in its place
-by `make mutants-add COUNT=1`.
+waiver. `make formal` runs 14 SymbiYosys jobs (see the test plan). 13
+pass, and `ud_formal_tenant_drop_count`, which requires drop counts in
+per-tenant order, fails as a listed known issue. `make mutants` runs the
+30 planted faults of `dv/mutants/mutants.tsv`. Rows 11 and 32 left the
+table because the row-window change removed their lines, and rows 37 and
+38 were drawn in their place by `make mutants-add COUNT=2`. In the last
+run 27 rows were killed, the two waived rows survived, and row 37
+survived before its test was changed. The waived rows are proved
+equivalent at the reduced size only, because the full-size miters did
+not finish in an hour each.
 
 ## Synthesis
 
