@@ -118,7 +118,7 @@ The last clean-clone run of `.ci/run` on eight cores, with four layout
 runs sharing the machine, took 2,931 s: lint 79 s, test 832 s, elab 147 s,
 coverage 4 s, formal 371 s and mutants 1,483 s. Its `make test` ended
 with `546 passed, 1 failed`, the failure being the listed known issue
-`bubble_one_beat` of the scheduler bench, over 50 top-level test runs,
+`bubble_one_beat` of the scheduler bench, over 48 top-level test runs,
 the unit and model suites, and the onnxruntime check. Every target
 passed except `make mutants`, where the new row 37 survived the tests
 first named for it. Its catching test is now `bucket`, which kills it
