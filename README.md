@@ -84,8 +84,8 @@ This build is not yet release 1.0. Every feature is in, and no data
 corruption or hang is known. What is missing is timing closure of the
 scheduler and part of the layout: the whole top misses 2.56 ns by
 21.4 ps and the scheduler timed on its own by 165.3 ps, both on
-scheduler paths, and not every unit has been laid out on this build's
-RTL. Each is listed under known issues.
+scheduler paths, and three of the eight units have not been laid out
+on this build's RTL. Each is listed under known issues.
 
 ## Measured results
 
@@ -254,19 +254,21 @@ flow's reports and fails on a missing report or figure, an unrouted net,
 a router DRC violation, or a negative slack or TNS at either corner.
 
 The table gives every unit that has passed every check of `make pnr`.
-`ud_leafvec`, `ud_egress` and `ud_regs` passed on this build's RTL, with
-no hold margin and no change to the flow, and none of them has a RAM
-macro at the layout size. The `ud_sched` row is from a layout of an
-earlier scheduler RTL, before the scheduler's timing and latency changes
-of this build and the one before it. A later layout of it, with a hold
-margin of 20 ps,
+`ud_leafvec`, `ud_egress`, `ud_regs` and `ud_cmp` passed on this build's
+RTL, and `ud_sched` on this build's scheduler RTL without the queue-flag
+output that the leaf claim added last (one output port driven by the
+tenants' existing queue flags). They ran with no hold margin and no
+change to the flow. `ud_cmp`'s detailed route was resumed from its global
+route after its first run was stopped. An earlier layout of `ud_sched`
+with a hold margin of 20 ps
 stopped in the clock-tree step at the resizer's buffer limit after 4,700
 hold buffers, on input-to-register paths whose 5% minimum input delay is
 short of the clock tree's latency, so the flow has no margin.
 
 | Unit | Cells | Cell area (µm²) | Macros | Utilization | WC setup (ps) | BC hold (ps) | WC hold (ps) | Route DRC | Unrouted nets | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `ud_sched` | 26,141 | 3,196 | 16 (1,634 µm²) | 39.2% | +233.5 | +5.0 | +58.1 | 0 | 0 | 128 min of steps, 2 threads | 8.75 GiB |
+| `ud_sched` | 25,900 | 3,204 | 16 (1,634 µm²) | 38.9% | +280.1 | +9.6 | +48.8 | 0 | 0 | 98 min of steps, 4 threads | 9.75 GiB |
+| `ud_cmp` | 11,658 | 1,260 | 8 (545 µm²) | 37.7% | +758.9 | +18.1 | +39.0 | 0 | 0 | 54 min of steps, 2 to 3 threads | 4.3 GiB |
 | `ud_leafvec` | 8,430 | 1,146 | 0 | 38.5% | +1,034.3 | +37.5 | +16.8 | 0 | 0 | 45 min of steps, 3 threads | 3.58 GiB |
 | `ud_egress` | 13,886 | 1,953 | 0 | 37.2% | +490.1 | +29.9 | +36.9 | 0 | 0 | 72 min of steps, 3 threads | 5.18 GiB |
 | `ud_regs` | 19,465 | 2,453 | 0 | 40.5% | +777.8 | +39.7 | +33.5 | 0 | 0 | 91 min of steps, 3 threads | 6.44 GiB |
@@ -275,10 +277,9 @@ The run time is the sum of the flow's steps on a busy machine, and the
 peak memory is that of the detailed router, so `make pnr` runs one flow
 at a time by default.
 
-Layouts of `ud_sched` and `ud_cmp` on this build's RTL were still in
-detailed routing when these figures were taken. Those of `ud_ingress`,
-`ud_decide` and `ud_score` were stopped before routing finished, to
-leave memory for the CI run, so these units have no layout figures.
+The layouts of `ud_ingress`, `ud_decide` and `ud_score` were stopped
+before routing finished, to leave memory for the CI run, so these units
+have no layout figures.
 
 `make gates` synthesizes the top at the layout size in the flow and
 checks its netlist twice. The smoke test runs in Verilator with the
@@ -323,13 +324,12 @@ probe or by reading the design. Every feature is built.
   registered window pop with a three-row window), which took the unit from
   -2,044 ps to -165.3 ps. Closing the rest needs the grant decided a cycle
   after readiness, which costs a cycle of latency.
-- Layout: `make pnr` has passed on this build's RTL for `ud_leafvec`,
-  `ud_egress` and `ud_regs` only. `ud_sched` passed on an earlier RTL.
-  `ud_sched`, `ud_cmp`, `ud_ingress`, `ud_decide` and `ud_score` have no
-  layout on this build's RTL, so a release layout is still to be run.
-  `ud_leafvec` meets hold at the slow corner by 16.8 ps, and every
-  unit's fast-corner hold slack is 30 to 40 ps, with no margin in the
-  flow.
+- Layout: `make pnr` has passed for five units (`ud_sched`, `ud_cmp`,
+  `ud_leafvec`, `ud_egress` and `ud_regs`). `ud_ingress`, `ud_decide`
+  and `ud_score` have no layout on this build's RTL, so a release layout
+  is still to be run. The `ud_sched` layout lacks the queue-flag output
+  added last. Fast-corner hold slack is 9.6 ps on `ud_sched` and 18 to
+  40 ps elsewhere, with no margin in the flow.
 - Timing: the unit constraints give 30% of the period to inputs and 30%
   to outputs, so a path with logic on both sides of a unit boundary can
   take up to 140% of the period and still pass both unit runs. Only the
