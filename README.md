@@ -260,10 +260,10 @@ output that the leaf claim added last (one output port driven by the
 tenants' existing queue flags). They ran with no hold margin and no
 change to the flow. `ud_cmp`'s detailed route was resumed from its global
 route after its first run was stopped. An earlier layout of `ud_sched`
-with a hold margin of 20 ps
-stopped in the clock-tree step at the resizer's buffer limit after 4,700
-hold buffers, on input-to-register paths whose 5% minimum input delay is
-short of the clock tree's latency, so the flow has no margin.
+with a hold margin of 20 ps stopped in the clock-tree step at the
+resizer's buffer limit after 4,700 hold buffers, on input-to-register
+paths whose 5% minimum input delay is short of the clock tree's latency,
+so the flow has no margin.
 
 | Unit | Cells | Cell area (µm²) | Macros | Utilization | WC setup (ps) | BC hold (ps) | WC hold (ps) | Route DRC | Unrouted nets | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|
