@@ -381,8 +381,7 @@ module ud_sched
   endfunction
 
   function automatic logic shadows(pass_t ahead, pass_t behind);
-    return ahead.valid && ahead.prefix && behind.valid && !behind.prefix
-        && (ahead.tenant == behind.tenant) && (ahead.ctx == behind.ctx) && (ahead.row == behind.row);
+    return behind.valid && !behind.prefix && ahead_of(ahead, behind.tenant, behind.ctx, behind.row);
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
