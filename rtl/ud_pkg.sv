@@ -300,7 +300,17 @@ package ud_pkg;
     logic [LeafW-1:0] leaf;
   } ud_exit_rsp_t;
 
-  // Message identity carried to the record
+  // Drop cause of a message that leaves as a token
+  typedef enum logic [1:0] {
+    DropNone      = 2'd0,
+    DropTruncated = 2'd1,
+    DropVoid      = 2'd2,
+    DropFault     = 2'd3
+  } ud_drop_cause_e;
+
+  // Message identity carried to the record. A token carries no record and retires its
+  // message as one drop of its cause. Gap counts the queue overflow drops that retire
+  // just ahead of this message.
   typedef struct packed {
     logic [TenantW-1:0]   tenant;
     logic [CtxW-1:0]      ctx;
@@ -309,6 +319,9 @@ package ud_pkg;
     logic [FrameTagW-1:0] frame_tag;
     logic [MsgNoW-1:0]    msg_no;
     logic                 void_msg;
+    logic                 token;
+    ud_drop_cause_e       cause;
+    logic [CountW-1:0]    gap;
   } ud_tag_t;
 
   // Scoring admission, with the descriptor's tree set for the score unit
@@ -398,22 +411,23 @@ package ud_pkg;
     logic [15:0]        addr;
   } ud_fault_t;
 
-  // Per-tenant counter pulses
+  // Per-tenant counter pulses. The scheduler counts a fault drop itself only for a
+  // message of a faulted tenant that has nothing older outstanding.
   typedef struct packed {
     logic subscribed;
-    logic drop_overflow;
-    logic drop_truncated;
     logic drop_fault;
-    logic drop_void;
     logic [LaneW+BankW:0] compares;
     logic [BankW:0] row;
   } ud_sched_evt_t;
 
+  // Retirement at the head of a tenant's output queue, at most one a cycle
   typedef struct packed {
-    logic decision;
-    logic cancel;
-    logic drop_fault;
-    logic drop_void;
+    logic              decision;
+    logic              cancel;
+    logic              drop_truncated;
+    logic              drop_fault;
+    logic              drop_void;
+    logic [CountW-1:0] drop_overflow;
   } ud_egress_evt_t;
 
 endpackage

@@ -196,11 +196,11 @@ module ud_regs_tenant
   assign count_step[CountSubscribed] = StepW'(sched_evt_i.subscribed);
   assign count_step[CountDecisions] = StepW'(egress_evt_i.decision);
   assign count_step[CountCancels] = StepW'(egress_evt_i.cancel);
-  assign count_step[CountDropOverflow] = StepW'(sched_evt_i.drop_overflow);
-  assign count_step[CountDropTruncated] = StepW'(sched_evt_i.drop_truncated);
+  assign count_step[CountDropOverflow] = StepW'(egress_evt_i.drop_overflow);
+  assign count_step[CountDropTruncated] = StepW'(egress_evt_i.drop_truncated);
   assign count_step[CountDropFault] =
       StepW'(sched_evt_i.drop_fault) + StepW'(egress_evt_i.drop_fault);
-  assign count_step[CountDropVoid] = StepW'(sched_evt_i.drop_void) + StepW'(egress_evt_i.drop_void);
+  assign count_step[CountDropVoid] = StepW'(egress_evt_i.drop_void);
   assign count_step[CountRows] = StepW'(sched_evt_i.row);
   assign count_step[CountCompares] = sched_evt_i.compares;
 

@@ -398,10 +398,7 @@ module ud_sched
     always_comb begin
       evt_o[t]                = '0;
       evt_o[t].subscribed     = subscribed[t];
-      evt_o[t].drop_overflow  = drop_overflow[t];
-      evt_o[t].drop_truncated = drop_truncated[t];
       evt_o[t].drop_fault     = drop_fault[t];
-      evt_o[t].drop_void      = drop_void[t];
       evt_o[t].row            = row_count_q[t];
       evt_o[t].compares       = compare_count_q[t];
     end
