@@ -193,8 +193,6 @@ module ud_top
       .score_ready_o  (score_ready),
       .tenant_cfg_i   (tenant_cfg),
       .desc_i         (desc),
-      .backlogged_i   (backlogged),
-      .queued_i       (queued),
       .frame_i        (ing.frame),
       .tree_wr_i      (tree_wr),
       .leaf_wr_i      (leaf_wr),

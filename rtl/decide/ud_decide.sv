@@ -36,6 +36,7 @@ module ud_decide
   logic        [  NumCands-1:0][  ValW-1:0] cand_val;
   logic        [  NumCands-1:0][ClassW-1:0] cand_cls;
   logic                                     saturated;
+  logic                                     sums_void;
 
   // First stage
   logic                                     first_valid_q;
@@ -59,6 +60,7 @@ module ud_decide
   logic signed [     DiffW-1:0]             spread;
   logic                                     score_ok;
   logic                                     margin_ok;
+  logic                                     first_void;
   ud_rec_t                                  rec;
   dec_t                                     dec_d;
   logic                                     dec_valid_q;
@@ -112,6 +114,9 @@ module ud_decide
 
   assign rule_desc = desc_i[sums_i.tag.tenant][sums_i.tag.slot];
 
+  // Void records only, a token passes with its tag unchanged
+  assign sums_void = !sums_i.tag.token && voided(frame_i, sums_i.tag.frame_tag);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_valid_q <= 1'b0;
@@ -125,7 +130,7 @@ module ud_decide
       first_urgent_q       <= sums_i.urgent;
       first_fault_q        <= sums_i.fault;
       first_tag_q          <= sums_i.tag;
-      first_tag_q.void_msg <= sums_i.tag.void_msg || voided(frame_i, sums_i.tag.frame_tag);
+      first_tag_q.void_msg <= sums_i.tag.void_msg || sums_void;
       first_saturated_q    <= saturated;
       fire_classes_q       <= rule_desc.fire_classes;
       fire_min_score_q     <= rule_desc.fire_min_score;
@@ -175,18 +180,20 @@ module ud_decide
     rec.score     = cand_val_q[top][SumW-1:0];
     rec.margin    = (spread > MarginMax) ? '1 : spread[MarginW-1:0];
     rec.cls       = cand_cls_q[top];
-    rec.fire      = fire_classes_q[cand_cls_q[top]] && score_ok && margin_ok;
+    rec.fire      = fire_classes_q[cand_cls_q[top]] && score_ok && margin_ok && !first_tag_q.token;
     rec.saturated = first_saturated_q;
     rec.cancel    = 1'b0;
   end
+
+  assign first_void = !first_tag_q.token && voided(frame_i, first_tag_q.frame_tag);
 
   always_comb begin
     dec_d              = '0;
     dec_d.valid        = 1'b1;
     dec_d.urgent       = first_urgent_q;
-    dec_d.fault        = first_fault_q;
+    dec_d.fault        = first_fault_q && !first_tag_q.token;
     dec_d.tag          = first_tag_q;
-    dec_d.tag.void_msg = first_tag_q.void_msg || voided(frame_i, first_tag_q.frame_tag);
+    dec_d.tag.void_msg = first_tag_q.void_msg || first_void;
     dec_d.rec          = rec;
   end
 
@@ -230,6 +237,13 @@ module ud_decide
   a_no_extra :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_o.valid |-> $past(sums_i.valid, 2))
   else $error("ud_decide: record without sums");
+
+  a_token_passed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sums_i.valid && sums_i.tag.token |-> ##2 dec_o.valid && (dec_o.tag == $past(
+      sums_i.tag, 2
+  )) && !dec_o.rec.fire && !dec_o.fault)
+  else $error("ud_decide: token not passed on unchanged");
 
   a_merge_pairs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

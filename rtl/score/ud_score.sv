@@ -6,27 +6,24 @@ module ud_score
     parameter type score_req_t = ud_score_req_t,
     parameter type sums_t      = ud_sums_t
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  score_req_t                      score_req_i,
-    output logic                            score_ready_o,
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  score_req_t     score_req_i,
+    output logic           score_ready_o,
     // Only the leaf range of a partition and the outputs and base scores of a descriptor are
     // read here.
     // verilator lint_off UNUSEDSIGNAL
-    input  ud_tenant_cfg_t                  tenant_cfg_i   [NumTenants],
-    input  ud_desc_t                        desc_i         [NumTenants][          2],
+    input  ud_tenant_cfg_t tenant_cfg_i   [NumTenants],
+    input  ud_desc_t       desc_i         [NumTenants][          2],
     // verilator lint_on UNUSEDSIGNAL
-    // Only the checks read the backlog flag
-    input  logic           [NumTenants-1:0] backlogged_i,
-    input  logic           [NumTenants-1:0] queued_i,
-    input  ud_frame_t                       frame_i,
-    input  ud_tree_wr_t                     tree_wr_i,
-    input  ud_leaf_wr_t                     leaf_wr_i,
-    output logic                            leaf_wr_ready_o,
-    output ud_exit_req_t                    exit_req_o     [  NumBanks][NumSubBanks],
-    input  ud_exit_rsp_t                    exit_rsp_i     [  NumBanks][NumSubBanks],
-    output sums_t                           sums_o,
-    output ud_fault_t                       fault_o
+    input  ud_frame_t      frame_i,
+    input  ud_tree_wr_t    tree_wr_i,
+    input  ud_leaf_wr_t    leaf_wr_i,
+    output logic           leaf_wr_ready_o,
+    output ud_exit_req_t   exit_req_o     [  NumBanks][NumSubBanks],
+    input  ud_exit_rsp_t   exit_rsp_i     [  NumBanks][NumSubBanks],
+    output sums_t          sums_o,
+    output ud_fault_t      fault_o
 );
 
   localparam int unsigned NumJobs = 4;
@@ -70,6 +67,7 @@ module ud_score
   ud_desc_t                                                                  request_desc;
   // verilator lint_on UNUSEDSIGNAL
   tree_set_t                                                                 request_trees;
+  logic                                                                      request_token;
   logic                                                                      request_void;
   logic         [   NumJobs-1:0]                                             leaving;
   logic         [   NumJobs-1:0]                                             free;
@@ -117,16 +115,14 @@ module ud_score
   // Host leaf writes
   logic                                                                      claim;
   logic                                                                      target_jobs_need;
-  logic                                                                      target_jobs_reserved;
   logic                                                                      target_request_need;
   logic                                                                      target_any;
-  logic                                                                      target_reserved;
   logic                                                                      target_busy_next;
   logic         [  SpacingW-1:0]                                             spacing_q;
   logic         [     WaitW-1:0]                                             wait_q;
 
   // ---------------------------------------------------------------------------
-  // Priority: urgent tenants first, then the oldest admission
+  // Priority: jobs admitted urgent first, then the oldest admission
 
   // Give an older job of a tenant the urgency of its younger ones, because they cannot leave
   // before it.
@@ -235,19 +231,22 @@ module ud_score
   // Split the model's trees by sub-bank, slot parity choosing the sub-bank. The tree set comes
   // with the request, to keep the descriptor lookup off the path to the job registers.
   assign request_desc = desc_i[score_req_i.tag.tenant][score_req_i.tag.slot];
+  assign request_token = score_req_i.tag.token;
 
+  // Give a token no trees, so it reads no leaf and is done in the cycle after its admission
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       for (int h = 0; h < NumSubBanks; h++) begin
         for (int k = 0; k < SubSlots; k++) begin
-          request_trees[b][h][k] = score_req_i.trees[b][NumSubBanks*k+h];
+          request_trees[b][h][k] = score_req_i.trees[b][NumSubBanks*k+h] && !request_token;
         end
       end
     end
   end
 
-  assign request_void = score_req_i.tag.void_msg || (frame_i.valid && frame_i.bad
-      && (frame_i.frame_tag == score_req_i.tag.frame_tag));
+  // Void records only, a token keeps its tag as the scheduler sent it
+  assign request_void = score_req_i.tag.void_msg || (!request_token && frame_i.valid
+      && frame_i.bad && (frame_i.frame_tag == score_req_i.tag.frame_tag));
 
   // ---------------------------------------------------------------------------
   // Sub-bank service, one tree per sub-bank and cycle
@@ -425,8 +424,8 @@ module ud_score
         job_tag_q[j].void_msg <= request_void;
         job_nout_q[j]         <= request_desc.nout;
         job_base_q[j]         <= request_desc.base;
-      end else if (frame_i.valid && frame_i.bad && (frame_i.frame_tag == job_tag_q[j].frame_tag))
-      begin
+      end else if (!job_tag_q[j].token && frame_i.valid && frame_i.bad
+          && (frame_i.frame_tag == job_tag_q[j].frame_tag)) begin
         job_tag_q[j].void_msg <= 1'b1;
       end
     end
@@ -529,32 +528,23 @@ module ud_score
   assign leaf_wr_ready_o = |bank_wr_ready;
 
   // Hold back the tree that the target sub-bank would serve, so that the write finds its RAM idle
-  // two cycles later. Only a cycle that serves tenants with queued entries alone is taken, at most
-  // one in 64, after the write has lost 254 cycles to reads, and only when the RAM is not already
-  // free in the next cycle. The sub-bank is
-  // reserved in a cycle in which a tree of an urgent job or of a tenant with an empty queue needs
-  // it, because a tenant backlogged only by two arrived contexts can still be inside its share.
-  // The jobs' part comes from registers, so that the request adds only a few gates.
+  // two cycles later. The claim is taken after the write has lost 254 cycles to reads, at most
+  // once in 64 cycles, and only when the RAM is not already free in the next cycle. It holds the
+  // read whatever tenant wins it, because a bound on the write must not depend on traffic.
   always_comb begin
     target_jobs_need = 1'b0;
-    target_jobs_reserved = 1'b0;
     for (int j = 0; j < NumJobs; j++) begin
       if (job_valid_q[j] && (job_pending_q[j][leaf_wr_i.bank][leaf_wr_i.sub] != '0)) begin
         target_jobs_need = 1'b1;
-        if (urgent[j] || !queued_i[job_tag_q[j].tenant]) begin
-          target_jobs_reserved = 1'b1;
-        end
       end
     end
   end
 
   assign target_request_need = load && (request_trees[leaf_wr_i.bank][leaf_wr_i.sub] != '0);
   assign target_any = target_jobs_need || target_request_need;
-  assign target_reserved = target_jobs_reserved || (target_request_need
-      && (score_req_i.urgent || !queued_i[score_req_i.tag.tenant]));
   assign target_busy_next = exit_valid_q[leaf_wr_i.bank][leaf_wr_i.sub];
   assign claim = leaf_wr_i.valid && !leaf_wr_ready_o && (spacing_q == '0)
-      && (wait_q == WaitW'(ClaimAfter)) && target_busy_next && target_any && !target_reserved;
+      && (wait_q == WaitW'(ClaimAfter)) && target_busy_next && target_any;
 
   always_comb begin
     blocked = '0;
@@ -617,7 +607,7 @@ module ud_score
 
   a_request_trees :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      score_req_i.valid |-> score_req_i.trees == request_desc.trees)
+      score_req_i.valid && !request_token |-> score_req_i.trees == request_desc.trees)
   else $error("ud_score: request tree set differs from its descriptor");
 
   a_load_free :
@@ -633,75 +623,26 @@ module ud_score
       leaving[finish_job] |-> !order_blocked[finish_job])
   else $error("ud_score: job leaves ahead of an older job of its tenant");
 
-  // Trees that need the host write's sub-bank
-  logic target_needed;
-
-  always_comb begin
-    target_needed = load && (request_trees[leaf_wr_i.bank][leaf_wr_i.sub] != '0)
-        && (score_req_i.urgent || !backlogged_i[score_req_i.tag.tenant]);
-    for (int j = 0; j < NumJobs; j++) begin
-      if (job_valid_q[j] && (job_pending_q[j][leaf_wr_i.bank][leaf_wr_i.sub] != '0)
-          && !backlogged_i[job_tag_q[j].tenant]) begin
-        target_needed = 1'b1;
-      end
-      for (int k = 0; k < NumJobs; k++) begin
-        if (job_valid_q[j] && (job_pending_q[j][leaf_wr_i.bank][leaf_wr_i.sub] != '0)
-            && job_valid_q[k] && job_urgent_q[k] && (job_tag_q[k].tenant == job_tag_q[j].tenant))
-        begin
-          target_needed = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Check the target's terms against every sub-bank's winner and reservation
+  // Check the target's terms against every sub-bank's winner
   logic [NumBanks-1:0][NumSubBanks-1:0] winner_any;
-  logic [NumBanks-1:0][NumSubBanks-1:0] reserved;
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       for (int h = 0; h < NumSubBanks; h++) begin
         winner_any[b][h] = request_win[b][h] || (win[b][h] != '0);
-        reserved[b][h] = load && (request_trees[b][h] != '0)
-            && (score_req_i.urgent || !queued_i[score_req_i.tag.tenant]);
-        for (int j = 0; j < NumJobs; j++) begin
-          if (job_valid_q[j] && (job_pending_q[j][b][h] != '0)
-              && (urgent[j] || !queued_i[job_tag_q[j].tenant])) begin
-            reserved[b][h] = 1'b1;
-          end
-        end
       end
     end
   end
 
   a_claim_target :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      target_any == winner_any[leaf_wr_i.bank][leaf_wr_i.sub]
-      && target_reserved == reserved[leaf_wr_i.bank][leaf_wr_i.sub])
+      target_any == winner_any[leaf_wr_i.bank][leaf_wr_i.sub])
   else $error("ud_score: host write target terms differ from the sub-bank's winner");
 
-  a_claim_backlogged_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> !target_needed)
-  else $error("ud_score: host write took a cycle that a tenant inside its share needs");
-
-  // Check the held read's tenant against the queue flag
-  logic held_queued;
-
-  always_comb begin
-    held_queued = 1'b1;
-    if (request_win[leaf_wr_i.bank][leaf_wr_i.sub] && !queued_i[score_req_i.tag.tenant]) begin
-      held_queued = 1'b0;
-    end
-    for (int j = 0; j < NumJobs; j++) begin
-      if (win[leaf_wr_i.bank][leaf_wr_i.sub][j] && !queued_i[job_tag_q[j].tenant]) begin
-        held_queued = 1'b0;
-      end
-    end
-  end
-
-  a_claim_queued_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> held_queued)
-  else $error("ud_score: host write held the leaf read of a tenant with an empty queue");
+  a_claim_blocks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      claim |-> !exit_req_d[leaf_wr_i.bank][leaf_wr_i.sub].valid)
+  else $error("ud_score: host write claim let a leaf read through");
 
   a_claim_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim |=> !claim [* ClaimSpacing - 1])
@@ -718,7 +659,7 @@ module ud_score
   a_claim_after_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       leaf_wr_i.valid && !leaf_wr_ready_o && (spacing_q == '0) && (wait_q == WaitW'(ClaimAfter))
-      && target_busy_next && target_any && !target_reserved |-> claim)
+      && target_busy_next && target_any |-> claim)
   else
     $error(
         "ud_score: host write waited past %0d lost cycles and a cycle it could take", ClaimAfter
@@ -728,12 +669,26 @@ module ud_score
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> wait_q == WaitW'(ClaimAfter))
   else $error("ud_score: host write claimed before losing %0d cycles", ClaimAfter);
 
+  a_token_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load && request_token |=> job_done_q[$past(
+      load_job
+  )])
+  else $error("ud_score: token not done in the cycle after its admission");
+
   for (genvar j = 0; j < NumJobs; j++) begin : g_check_job
     a_done_drained :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         job_valid_q[j] && job_done_q[j] |-> !in_exit[j] && !in_answer[j]
         && (job_pending_q[j] == '0))
     else $error("ud_score: job %0d done with trees in flight", j);
+
+    a_token_tag_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        job_valid_q[j] && job_tag_q[j].token && !leaving[j] |=> $stable(
+        job_tag_q[j]
+    ))
+    else $error("ud_score: tag of token job %0d changed", j);
   end
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_check_bank
@@ -742,6 +697,11 @@ module ud_score
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           exit_valid_q[b][h] |-> job_valid_q[exit_job_q[b][h]])
       else $error("ud_score: exit request of an idle job");
+
+      a_token_no_read :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          exit_valid_q[b][h] |-> !job_tag_q[exit_job_q[b][h]].token)
+      else $error("ud_score: exit request of a token");
     end
   end
   // verilator lint_on SYNCASYNCNET

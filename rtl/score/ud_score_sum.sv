@@ -58,7 +58,9 @@ module ud_score_sum
     end
   end
 
-  assign void_hit = frame_i.valid && frame_i.bad && (frame_i.frame_tag == tag_i.frame_tag);
+  // Void records only, a token passes with its tag unchanged
+  assign void_hit = !tag_i.token && frame_i.valid && frame_i.bad
+      && (frame_i.frame_tag == tag_i.frame_tag);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -108,8 +110,8 @@ module ud_score_sum
     sums_d.urgent = half_urgent_q;
     sums_d.fault = half_fault_q;
     sums_d.tag = half_tag_q;
-    sums_d.tag.void_msg = half_tag_q.void_msg || (frame_i.valid && frame_i.bad
-        && (frame_i.frame_tag == half_tag_q.frame_tag));
+    sums_d.tag.void_msg = half_tag_q.void_msg || (!half_tag_q.token && frame_i.valid
+        && frame_i.bad && (frame_i.frame_tag == half_tag_q.frame_tag));
     sums_d.nout = half_nout_q;
     sums_d.sum = sum;
     sums_d.sat = sat;
@@ -141,6 +143,13 @@ module ud_score_sum
   a_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##2 sums_o.valid)
   else $error("ud_score_sum: sums did not follow two cycles after entry");
+
+  a_token_tag_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && tag_i.token |-> ##2 sums_o.tag == $past(
+      tag_i, 2
+  ))
+  else $error("ud_score_sum: token tag changed");
 
   logic [NumClasses-1:0][SumW-1:0] out_sum;
 
