@@ -3,9 +3,10 @@
 module ud_formal_leaf
   import ud_pkg::*;
 #(
-    parameter int unsigned WaitBound  = 256,
+    parameter int unsigned LostBound  = 256,
     parameter int unsigned Spacing    = 63,
-    parameter int unsigned WriteBound = Spacing + WaitBound
+    parameter int unsigned NewSpacing = Spacing - 3,
+    parameter int unsigned WriteBound = NewSpacing + LostBound
 ) (
     input logic                                             clk_i,
     input ud_score_req_t                                    score_req_i,
@@ -36,6 +37,7 @@ module ud_formal_leaf
   logic                          lost;
   logic                          claim_q;
   logic                          claimed_q;
+  logic                          taken_q;
   logic           [  TallyW-1:0] pending_q;
   logic           [  TallyW-1:0] lost_q;
   ud_leaf_wr_t                   leaf_wr_q;
@@ -58,7 +60,7 @@ module ud_formal_leaf
     end
   end
 
-  // Every tenant is backlogged
+  // Admissions, tokens, urgency, frames and leaf answers are all left free
   ud_score u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
@@ -66,8 +68,6 @@ module ud_formal_leaf
       .score_ready_o  (score_ready),
       .tenant_cfg_i   (tenant_cfg),
       .desc_i         (desc),
-      .backlogged_i   ('1),
-      .queued_i       ('1),
       .frame_i        (frame_i),
       .tree_wr_i      (tree_wr_i),
       .leaf_wr_i      (leaf_wr_i),
@@ -78,7 +78,7 @@ module ud_formal_leaf
       .fault_o        (fault)
   );
 
-  // A cycle is lost when the spacing allows the write and a tenant read holds its sub-bank
+  // Lose a cycle when the spacing allows the write and a read holds its sub-bank
   assign pending = leaf_wr_i.valid;
   assign spacing = u_dut.spacing_q;
   assign lost = pending && !leaf_wr_ready && (spacing == '0);
@@ -89,10 +89,12 @@ module ud_formal_leaf
     if (!rst_n) begin
       claim_q   <= 1'b0;
       claimed_q <= 1'b0;
+      taken_q   <= 1'b0;
       pending_q <= '0;
       lost_q    <= '0;
     end else begin
       claim_q <= u_dut.claim;
+      taken_q <= pending && leaf_wr_ready;
       if (!pending || leaf_wr_ready) begin
         claimed_q <= 1'b0;
         pending_q <= '0;
@@ -110,36 +112,45 @@ module ud_formal_leaf
 
   always_comb begin
     if (rst_n) begin
-      // A write request holds until it is taken
+      // Hold a write request until it is taken
       assume (!(started_q && pending_q != '0) || leaf_wr_i == leaf_wr_q);
 
-      // No tenant owns a wheel slot, so no admission is urgent
-      assume (!score_req_i.valid || !score_req_i.urgent);
+      // Leave one cycle between writes, as the load port does
+      assume (!taken_q || !pending);
 
-      // A host write loses at most 256 cycles to tenant reads, so it is taken within 319 cycles
-      p_lost : assert (lost_q <= TallyW'(WaitBound));
+      // Lose at most 256 cycles to reads, and take a write within 316 cycles of its request
+      p_lost : assert (lost_q <= TallyW'(LostBound));
       p_write_bound : assert (pending_q <= TallyW'(WriteBound));
 
-      // The write claims only after losing 254 cycles, and its claim frees the sub-bank two cycles
-      // later
-      p_claim_late : assert (!claim_q || lost_q >= TallyW'(255));
+      // Claim only after losing 254 cycles
+      p_claim_late : assert (!claim_q || lost_q == TallyW'(ClaimAfter) + TallyW'(1));
 
-      // Inductive strengthening: the waits follow the spacing counter, and a claim stops the
-      // next read of its sub-bank
-      p_no_urgent : assert ((u_dut.job_valid_q & u_dut.job_urgent_q) == '0);
-      p_waits :
-      assert (pending_q >= lost_q && (claimed_q
-          || pending_q - lost_q <= TallyW'(Spacing) - TallyW'(spacing)));
-      p_claim :
-      assert (!claim_q || (pending && claimed_q && !target_busy
-          && spacing == SpacingW'(Spacing) && pending_q - lost_q <= TallyW'(Spacing)));
-      p_claimed : assert (!claimed_q || claim_q || (pending && leaf_wr_ready));
+      // Inductive strengthening: the wait counter follows the lost cycles, a write that starts
+      // finds at most 60 cycles of spacing, and each step of the claim leaves the sub-bank free
+      p_idle : assert (pending_q != '0 || (lost_q == '0 && !claimed_q));
+      p_lost_within : assert (pending_q >= lost_q);
       p_lost_late : assert (lost_q == '0 || spacing == '0 || claimed_q);
-      p_idle : assert (pending_q != '0 || lost_q == '0);
       p_wait :
-      assert (lost_q >= TallyW'(u_dut.wait_q)
-          && (lost_q == TallyW'(u_dut.wait_q) || u_dut.wait_q == ClaimAfter)
-          && (claimed_q || lost_q <= TallyW'(ClaimAfter) + TallyW'(2)));
+      assert ((lost_q <= TallyW'(ClaimAfter) && TallyW'(u_dut.wait_q) == lost_q)
+          || (lost_q > TallyW'(ClaimAfter) && u_dut.wait_q == ClaimAfter));
+      p_spacing :
+      assert (claimed_q || pending_q == '0
+          || pending_q - lost_q + TallyW'(spacing) <= TallyW'(NewSpacing));
+      p_start : assert (!pending || pending_q != '0 || spacing <= SpacingW'(NewSpacing));
+      p_claim_first :
+      assert (spacing != SpacingW'(Spacing) || (claim_q && claimed_q && pending_q != '0
+          && !leaf_wr_ready && !target_busy));
+      p_claim_second :
+      assert (spacing != SpacingW'(Spacing - 1) || (claimed_q && pending_q != '0 && leaf_wr_ready));
+      p_claim_third : assert (spacing != SpacingW'(Spacing - 2) || taken_q);
+      p_claimed :
+      assert (!claimed_q || (spacing >= SpacingW'(Spacing - 1)
+          && lost_q == TallyW'(ClaimAfter) + TallyW'(1)
+          && pending_q - lost_q <= TallyW'(NewSpacing) + TallyW'(1)));
+      p_unclaimed_last :
+      assert (claimed_q || lost_q != TallyW'(ClaimAfter) + TallyW'(1) || !pending
+          || leaf_wr_ready || !target_busy);
+      p_unclaimed_end : assert (lost_q != TallyW'(LostBound) || !pending || leaf_wr_ready);
     end
   end
 
