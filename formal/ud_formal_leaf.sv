@@ -1,4 +1,4 @@
-// Host leaf write progress proof
+// Host leaf write bound and token passage proof
 
 module ud_formal_leaf
   import ud_pkg::*;
@@ -21,6 +21,7 @@ module ud_formal_leaf
   localparam int unsigned TallyW = 10;
   localparam logic [7:0] ClaimAfter = 8'd254;
   localparam int unsigned SpacingW = 6;
+  localparam int unsigned NumJobs = 4;
 
   logic                          rst_n;
   logic                          started_q = 1'b0;
@@ -30,6 +31,7 @@ module ud_formal_leaf
   logic                          score_ready;
   logic                          leaf_wr_ready;
   ud_sums_t                      sums;
+  ud_dec_t                       decision;
   ud_fault_t                     fault;
 
   // Host write waits
@@ -43,6 +45,14 @@ module ud_formal_leaf
   ud_leaf_wr_t                   leaf_wr_q;
   logic                          target_busy;
   logic           [SpacingW-1:0] spacing;
+
+  // Tokens
+  logic                          token_load_q;
+  logic           [         1:0] token_job_q;
+  logic           [ NumJobs-1:0] token_kept_q;
+  ud_tag_t        [ NumJobs-1:0] job_tag_q;
+  logic           [         3:0] token_leaving_q;
+  ud_tag_t        [         3:0] leaving_tag_q;
 
   // Reset for the first cycle only
   always_ff @(posedge clk_i) started_q <= 1'b1;
@@ -76,6 +86,15 @@ module ud_formal_leaf
       .exit_rsp_i     (exit_rsp),
       .sums_o         (sums),
       .fault_o        (fault)
+  );
+
+  ud_decide u_decide (
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .sums_i (sums),
+      .desc_i (desc),
+      .frame_i(frame_i),
+      .dec_o  (decision)
   );
 
   // Lose a cycle when the spacing allows the write and a read holds its sub-bank
@@ -151,6 +170,65 @@ module ud_formal_leaf
       assert (claimed_q || lost_q != TallyW'(ClaimAfter) + TallyW'(1) || !pending
           || leaf_wr_ready || !target_busy);
       p_unclaimed_end : assert (lost_q != TallyW'(LostBound) || !pending || leaf_wr_ready);
+    end
+  end
+
+  // Tokens read no leaf, are done in the cycle after their admission and reach the record
+  // register with their tag as admitted
+  // Follow each token job's tag, and each tag that enters the cross-bank adder
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      token_load_q    <= 1'b0;
+      token_job_q     <= '0;
+      token_kept_q    <= '0;
+      token_leaving_q <= '0;
+    end else begin
+      token_load_q <= u_dut.load && score_req_i.tag.token;
+      token_job_q  <= u_dut.load_job;
+      for (int j = 0; j < NumJobs; j++) begin
+        token_kept_q[j] <= u_dut.job_valid_q[j] && u_dut.job_tag_q[j].token && !u_dut.leaving[j];
+      end
+      token_leaving_q <= {
+        token_leaving_q[2:0], (|u_dut.leaving) && u_dut.job_tag_q[u_dut.finish_job].token
+      };
+    end
+    job_tag_q     <= u_dut.job_tag_q;
+    leaving_tag_q <= {leaving_tag_q[2:0], u_dut.job_tag_q[u_dut.finish_job]};
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      p_token_done : assert (!token_load_q || u_dut.job_done_q[token_job_q]);
+      p_token_summed : assert (!token_leaving_q[1] || (sums.valid && sums.tag == leaving_tag_q[1]));
+      p_token_decided :
+      assert (!token_leaving_q[3] || (decision.valid && decision.tag == leaving_tag_q[3]
+          && !decision.rec.fire && !decision.fault));
+    end
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_token_bank
+    for (genvar h = 0; h < NumSubBanks; h++) begin : g_sub
+      always_comb begin
+        if (rst_n) begin
+          p_token_no_read :
+          assert (!u_dut.exit_valid_q[b][h] || (u_dut.job_valid_q[u_dut.exit_job_q[b][h]]
+              && !u_dut.job_tag_q[u_dut.exit_job_q[b][h]].token));
+        end
+      end
+    end
+  end
+
+  // Inductive strengthening: a token has no trees, and a job in flight is never done
+  for (genvar j = 0; j < NumJobs; j++) begin : g_token_job
+    always_comb begin
+      if (rst_n) begin
+        p_token_kept : assert (!token_kept_q[j] || u_dut.job_tag_q[j] == job_tag_q[j]);
+        p_token_empty :
+        assert (!u_dut.job_valid_q[j] || !u_dut.job_tag_q[j].token || u_dut.job_pending_q[j] == '0);
+        p_done_drained :
+        assert (!u_dut.job_valid_q[j] || !u_dut.job_done_q[j]
+            || (!u_dut.in_exit[j] && u_dut.job_pending_q[j] == '0));
+      end
     end
   end
 
