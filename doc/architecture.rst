@@ -188,14 +188,13 @@ fit its share.
 Leaf RAM writes are claimed in ``ud_score`` two cycles ahead. A claim
 blocks the exit request that the target sub-bank would send, so the leaf
 RAM is idle when the write reaches it. A write first waits for an idle
-cycle of its sub-bank, and claims only after it has lost 254 cycles to
-reads once its spacing allows, so that with the two cycles of the claim
-it loses at most 256. A claim is taken only when every job and request
-that needs the sub-bank belongs to a tenant whose queue holds an entry
-and is not urgent. An older job of a tenant takes the urgency of its
-younger ones, so no read of a tenant with an urgent job is held. The tenants' queue flags come from
-``queued_o`` of ``ud_sched``, which is decoded from the queue registers
-and so stays off the path to ``score_ready_o``.
+cycle of its sub-bank. Once the one-in-64 spacing allows it and it has
+lost 254 cycles to reads, it claims the next cycle in which the sub-bank
+would serve a job or the request being admitted, whichever tenant that
+is, so that with the two cycles of the claim it loses at most 256. The
+claim reads no queue flag and no urgency, so the bound holds for every
+traffic pattern. The held job keeps its tree and competes again in the
+next cycle, so it loses one cycle.
 
 Scheduler, leaf vectors and scoring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -227,12 +226,28 @@ last leaf has been summed, its eight partial sums go through a two-stage
 cross-bank adder with the base scores and saturation to ``sums_o``.
 Records of one tenant leave ``ud_score`` in admission order.
 
+``ud_score`` holds four jobs and keeps one of them for urgent requests.
+A job latches ``score_req.urgent`` at admission, and that flag ranks it
+at every leaf sub-bank and at the entry to the cross-bank adder. Urgent
+jobs go first and the oldest job goes first among equals. An older job
+takes the urgency of a younger job of its tenant, because it must leave
+first.
+
+A token (``tag.token`` set) is admitted like a record, but its tree set
+is taken as empty. It reads no leaf, so it cannot raise a leaf fault, and
+it is done in the cycle after its admission. It then waits for the older
+jobs of its tenant and enters the cross-bank adder like a record, with
+its tag unchanged. A bad frame close does not set ``void_msg`` on a
+token, because the token already carries its cause.
+
 Decide and egress
 ~~~~~~~~~~~~~~~~~
 
 ``ud_decide`` takes ``sums_o`` and presents ``dec_o`` two cycles later
 from a register. It never stalls, because the scheduler admits a context
-only with a reserved output-queue entry. ``ud_egress`` loads a record into
+only with a reserved output-queue entry. Records and tokens leave it in
+the order the adder sends them. A token passes with its tag unchanged,
+with no fire rule and no fault. ``ud_egress`` loads a record into
 the output register straight away when the tenant's queue is empty and
 the register is free or being emptied, and otherwise queues it. A tenant
 counts as backlogged at the output while the scheduler says so, while it

@@ -617,10 +617,10 @@ Host writes
 ~~~~~~~~~~~
 
 Host writes into node rows and leaf words take cycles that their memory
-would otherwise spend idle, at most one cycle in 64 of a memory. A write
-that has waited 256 cycles takes the next cycle that the memory would
-spend on a backlogged tenant, except a cycle that a row write leaves to
-a slot owner as described below. A write never takes a cycle that a
+would otherwise spend idle, at most one cycle in 64 of a memory. A row
+write that has waited 256 cycles takes the next cycle that the memory
+would spend on a backlogged tenant, except a cycle that it leaves to a
+slot owner as described below. A row write never takes a cycle that a
 tenant that is not backlogged needs.
 
 A row write leaves the owner of the current wheel slot its cycle when the
@@ -629,10 +629,10 @@ even when two fully arrived contexts make the owner backlogged. Such a
 tenant can still fit its share, and a lost slot would delay its row to
 its next owned slot.
 
-A leaf write takes a leaf read only from a tenant whose feature-vector
-queue holds an entry, for the same reason. It also leaves every read of
-a tenant that has a message in scoring that was admitted while the
-tenant was not backlogged.
+A leaf write that has lost 254 cycles to leaf reads takes the next read
+cycle of its sub-bank, whichever tenant the read belongs to, and reaches
+the memory two cycles later. It therefore loses at most 256 cycles to
+reads, whatever the tenants send. The held read moves by one cycle.
 
 The 256 cycles are counted from the first cycle in which the one-in-64
 spacing allows the write, and only cycles that the memory spends on
@@ -642,17 +642,35 @@ most 256 cycles to grants before its claim. After that it waits only
 through slots whose owners have an empty queue and a pass to grant
 there, full or prefix. While the queue of every tenant that owns a slot
 of the bank holds an entry, the write is therefore taken within 319
-cycles of its request. A leaf write is taken within 319 cycles of its
-request while the queue of every tenant that reads its leaf sub-bank
-holds an entry and none of their messages in scoring was admitted while
-its tenant was not backlogged.
+cycles of its request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write
+     - From
+     - To
+     - Most cycles
+   * - Leaf word
+     - W handshake of the beat that writes the word
+     - ``bvalid`` of the burst, or ``wready`` for its next beat
+     - 318
+
+A leaf write is presented to the memory in the cycle after its W
+handshake, and ``bvalid`` or ``wready`` follows in the cycle after the
+memory takes it. In between, the write waits for at most 60 cycles of
+spacing left by the claim of the previous leaf write, because the port
+takes the next beat three cycles after that claim at the earliest. It
+then loses at most 256 cycles.
 
 Other shared stages
 ~~~~~~~~~~~~~~~~~~~
 
-At leaf reads, the cross-bank adder and the top-two network, the work of
-a tenant that is not backlogged goes ahead of the work of backlogged
-tenants. At scoring admission the same holds for tenants that own wheel
+At leaf reads and the cross-bank adder, a message that was admitted to
+scoring as urgent goes ahead of the others, and so do the older messages
+of its tenant in scoring. A message is urgent when its tenant's
+feature-vector queue is empty. The top-two network takes messages in the
+order the adder sends them. At scoring admission the same holds for tenants that own wheel
 slots, and tenants without slots are admitted in age order. At the output, a tenant goes first when it is
 not backlogged, has no cancels to send and has at most one record waiting,
 in round robin among such tenants. The others share the remaining cycles
