@@ -68,7 +68,7 @@ module ud_regs_tenant
     NumCounts
   } count_e;
 
-  localparam int unsigned StepW = $bits(sched_evt_i.compares);
+  localparam int unsigned StepW = CountW;
 
   // Register bit positions
   localparam int unsigned RangeHiLsb = 8;
@@ -192,26 +192,26 @@ module ud_regs_tenant
     end
   end
 
-  // Count events
+  // Count events, retirements at the output-queue head for every drop but the at-once faults
   assign count_step[CountSubscribed] = StepW'(sched_evt_i.subscribed);
   assign count_step[CountDecisions] = StepW'(egress_evt_i.decision);
   assign count_step[CountCancels] = StepW'(egress_evt_i.cancel);
-  assign count_step[CountDropOverflow] = StepW'(egress_evt_i.drop_overflow);
+  assign count_step[CountDropOverflow] = egress_evt_i.drop_overflow;
   assign count_step[CountDropTruncated] = StepW'(egress_evt_i.drop_truncated);
-  assign count_step[CountDropFault] =
-      StepW'(sched_evt_i.drop_fault) + StepW'(egress_evt_i.drop_fault);
+  assign count_step[CountDropFault] = StepW'({1'b0, sched_evt_i.drop_fault})
+      + StepW'({1'b0, egress_evt_i.drop_fault});
   assign count_step[CountDropVoid] = StepW'(egress_evt_i.drop_void);
   assign count_step[CountRows] = StepW'(sched_evt_i.row);
-  assign count_step[CountCompares] = sched_evt_i.compares;
+  assign count_step[CountCompares] = StepW'(sched_evt_i.compares);
 
   for (genvar k = 0; k < NumCounts; k++) begin : g_count
     ud_regs_count #(
         .Width(CountW),
-        .StepW(StepW)
+        .StepW(step_width(count_e'(k)))
     ) u_count (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .step_i (count_step[k]),
+        .step_i (count_step[k][step_width(count_e'(k))-1:0]),
         .count_o(count[k])
     );
   end
@@ -351,6 +351,17 @@ module ud_regs_tenant
       endcase
     end
   end
+
+  // Step width of each counter
+  function automatic int unsigned step_width(count_e counter);
+    case (counter)
+      CountDropOverflow: return CountW;
+      CountDropFault: return 2;
+      CountRows: return $bits(sched_evt_i.row);
+      CountCompares: return $bits(sched_evt_i.compares);
+      default: return 1;
+    endcase
+  endfunction
 
 `ifndef SYNTHESIS
   // Checks

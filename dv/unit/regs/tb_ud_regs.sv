@@ -1235,6 +1235,30 @@ module tb_ud_regs;
     end_test();
   endtask
 
+  // One retirement at most, with a gap that is often zero and sometimes past 16 bits
+  function automatic ud_egress_evt_t random_retirement();
+    ud_egress_evt_t evt;
+    int             kind;
+    evt = '0;
+    evt.cancel = 1'($urandom);
+    kind = $urandom_range(4);
+    evt.decision = (kind == 1);
+    evt.drop_truncated = (kind == 2);
+    evt.drop_fault = (kind == 3);
+    evt.drop_void = (kind == 4);
+    if (kind != 0) begin
+      case ($urandom_range(
+          3
+      ))
+        0: evt.drop_overflow = '0;
+        1: evt.drop_overflow = 32'($urandom_range(20));
+        2: evt.drop_overflow = 32'($urandom_range(32'h0001_0000, 32'h00ff_ffff));
+        default: evt.drop_overflow = $urandom;
+      endcase
+    end
+    return evt;
+  endfunction
+
   task automatic test_counters();
     int unsigned port_count[5];
     int unsigned tenant_count[NumTenants][9];
@@ -1255,14 +1279,14 @@ module tb_ud_regs;
         sched_evt[t] = ud_sched_evt_t'($bits(ud_sched_evt_t)'($urandom));
         sched_evt[t].row = $bits(sched_evt[t].row)'($urandom_range(NumBanks));
         sched_evt[t].compares = $bits(sched_evt[t].compares)'($urandom_range(NumBanks * NumLanes));
-        egress_evt[t] = ud_egress_evt_t'($bits(ud_egress_evt_t)'($urandom));
+        egress_evt[t] = random_retirement();
         tenant_count[t][0] += 32'(sched_evt[t].subscribed);
         tenant_count[t][1] += 32'(egress_evt[t].decision);
         tenant_count[t][2] += 32'(egress_evt[t].cancel);
-        tenant_count[t][3] += 32'(sched_evt[t].drop_overflow);
-        tenant_count[t][4] += 32'(sched_evt[t].drop_truncated);
+        tenant_count[t][3] += egress_evt[t].drop_overflow;
+        tenant_count[t][4] += 32'(egress_evt[t].drop_truncated);
         tenant_count[t][5] += 32'(sched_evt[t].drop_fault) + 32'(egress_evt[t].drop_fault);
-        tenant_count[t][6] += 32'(sched_evt[t].drop_void) + 32'(egress_evt[t].drop_void);
+        tenant_count[t][6] += 32'(egress_evt[t].drop_void);
         tenant_count[t][7] += 32'(sched_evt[t].row);
         tenant_count[t][8] += 32'(sched_evt[t].compares);
       end
