@@ -7,7 +7,7 @@ module ud_formal_egress
     input ud_dec_t                         dec_i,
     input ud_tenant_cfg_t [NumTenants-1:0] tenant_cfg_i,
     input ud_frame_t                       frame_i,
-    input logic           [NumTenants-1:0] backlogged_i,
+    input logic           [NumTenants-1:0] queued_i,
     input logic                            tready_i
 );
 
@@ -58,7 +58,7 @@ module ud_formal_egress
       .dec_i       (dec_i),
       .tenant_cfg_i(tenant_cfg),
       .frame_i     (frame_i),
-      .backlogged_i(backlogged_i),
+      .queued_i    (queued_i),
       .release_o   (release_out),
       .out_credit_o(out_credit),
       .evt_o       (evt),
@@ -107,8 +107,8 @@ module ud_formal_egress
         end else if (arrive) begin
           msg_no_q[t] <= msg_no_q[t] + 1'b1;
         end
-        left_q[t] <= left_q[t] + TallyW'(evt[t].decision) + TallyW'(evt[t].drop_fault)
-            + TallyW'(evt[t].drop_void);
+        left_q[t] <= left_q[t] + TallyW'(evt[t].decision) + TallyW'(evt[t].drop_truncated)
+            + TallyW'(evt[t].drop_fault) + TallyW'(evt[t].drop_void);
         if (taken[t]) begin
           any_taken_q[t]  <= 1'b1;
           last_taken_q[t] <= out_seq;
@@ -132,6 +132,7 @@ module ud_formal_egress
         assume (dec_i.tag.frame_tag == open_tag_q);
         assume (!dec_i.rec.cancel);
         assume (!frame_i.valid);
+        assume (!dec_i.tag.token || (dec_i.tag.cause != DropNone));
       end
       assume (!frame_i.valid || frame_i.frame_tag == open_tag_q);
 
@@ -144,8 +145,9 @@ module ud_formal_egress
         assert (!taken_cancel[t] || (any_taken_q[t] && out_seq <= last_taken_q[t]
             && (!any_cancel_q[t] || out_seq > last_cancel_q[t])));
 
-        // Every record that arrived is sent, dropped or still queued
-        assert (arrived_q[t] == left_q[t] + TallyW'(evt[t].decision) + TallyW'(evt[t].drop_fault)
+        // Every record or token that arrived is sent, dropped or still queued
+        assert (arrived_q[t] == left_q[t] + TallyW'(evt[t].decision)
+            + TallyW'(evt[t].drop_truncated) + TallyW'(evt[t].drop_fault)
             + TallyW'(evt[t].drop_void) + TallyW'(u_dut.head_valid_q[t])
             + TallyW'(u_dut.count_q[t]));
       end

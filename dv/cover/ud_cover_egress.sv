@@ -4,8 +4,12 @@ module ud_cover_egress
   import ud_pkg::*;
 #(
     parameter int unsigned StoreDepth = OutDepth - 1,
-    parameter int unsigned StoreW     = $clog2(StoreDepth),
-    parameter int unsigned EntryW     = 2 + FrameTagW + MsgNoW + $bits(ud_rec_t)
+    parameter int unsigned StoreW = $clog2(StoreDepth),
+    parameter int unsigned EntryW = 1 + $bits(
+        ud_drop_cause_e
+    ) + CountW + 2 + FrameTagW + MsgNoW + $bits(
+        ud_rec_t
+    )
 ) (
     input logic                                                   clk_i,
     input logic                                                   rst_ni,
@@ -21,6 +25,9 @@ module ud_cover_egress
 
   // Queue entry, laid out as in the output queues
   typedef struct packed {
+    logic                 token;
+    ud_drop_cause_e       cause;
+    logic [CountW-1:0]    gap;
     logic                 void_msg;
     logic                 fault;
     logic [FrameTagW-1:0] frame_tag;

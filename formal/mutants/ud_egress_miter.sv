@@ -3,13 +3,13 @@
 module ud_egress_miter
   import ud_pkg::*;
 (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input ud_dec_t                              dec_i,
-    input ud_tenant_cfg_t [NumTenants-1:0]      tenant_cfg_i,
-    input ud_frame_t                            frame_i,
-    input logic           [NumTenants-1:0]      backlogged_i,
-    input logic                                 tready_i
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input ud_dec_t                         dec_i,
+    input ud_tenant_cfg_t [NumTenants-1:0] tenant_cfg_i,
+    input ud_frame_t                       frame_i,
+    input logic           [NumTenants-1:0] queued_i,
+    input logic                            tready_i
 );
 
   ud_tenant_cfg_t tenant_cfg[NumTenants];
@@ -33,7 +33,7 @@ module ud_egress_miter
       .dec_i       (dec_i),
       .tenant_cfg_i(tenant_cfg),
       .frame_i     (frame_i),
-      .backlogged_i(backlogged_i),
+      .queued_i    (queued_i),
       .release_o   (gold_release),
       .out_credit_o(gold_credit),
       .evt_o       (gold_evt),
@@ -51,7 +51,7 @@ module ud_egress_miter
       .dec_i       (dec_i),
       .tenant_cfg_i(tenant_cfg),
       .frame_i     (frame_i),
-      .backlogged_i(backlogged_i),
+      .queued_i    (queued_i),
       .release_o   (mut_release),
       .out_credit_o(mut_credit),
       .evt_o       (mut_evt),
@@ -125,8 +125,7 @@ module ud_egress_miter
 `ifdef RING_ROTATED
     for (int i = 0; i < 4; i++) begin
       assert (u_gold.bad_valid_q[i] == u_mut.bad_valid_q[2'(i)+ring_shift]);
-      assert (!u_gold.bad_valid_q[i]
-              || (u_gold.bad_tag_q[i] == u_mut.bad_tag_q[2'(i)+ring_shift]));
+      assert (!u_gold.bad_valid_q[i] || (u_gold.bad_tag_q[i] == u_mut.bad_tag_q[2'(i)+ring_shift]));
     end
 `else
     assert (u_gold.bad_ptr_q == u_mut.bad_ptr_q);

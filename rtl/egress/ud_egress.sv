@@ -14,7 +14,7 @@ module ud_egress
     input  ud_tenant_cfg_t                  tenant_cfg_i[NumTenants],
     // verilator lint_on UNUSEDSIGNAL
     input  ud_frame_t                       frame_i,
-    input  logic           [NumTenants-1:0] backlogged_i,
+    input  logic           [NumTenants-1:0] queued_i,
     output ud_release_t                     release_o,
     output logic           [NumTenants-1:0] out_credit_o,
     output ud_egress_evt_t                  evt_o       [NumTenants],
@@ -38,8 +38,11 @@ module ud_egress
   localparam int unsigned BadPtrW = $clog2(BadTags);
   localparam int unsigned CancelBit = ClassW;
 
-  // Queue entry
+  // Queue entry, a record or a token
   typedef struct packed {
+    logic                 token;
+    ud_drop_cause_e       cause;
+    logic [CountW-1:0]    gap;
     logic                 void_msg;
     logic                 fault;
     logic [FrameTagW-1:0] frame_tag;
@@ -55,13 +58,14 @@ module ud_egress
   logic           [NumTenants-1:0][    StoreW-1:0] wr_ptr_q;
   logic           [NumTenants-1:0][      StoreW:0] count_q;
 
-  // Candidates: a record for an empty queue stands at its head in the cycle it arrives
+  // Candidates: an entry for an empty queue stands at its head in the cycle it arrives
   entry_t                                          arrival;
   entry_t         [NumTenants-1:0]                 cand;
   logic           [NumTenants-1:0]                 arriving;
   logic           [NumTenants-1:0]                 has_cand;
   logic           [NumTenants-1:0]                 cand_fault;
   logic           [NumTenants-1:0]                 cand_void;
+  ud_drop_cause_e [NumTenants-1:0]                 cand_cause;
   logic           [NumTenants-1:0]                 drop;
   logic           [NumTenants-1:0]                 cand_open;
   logic           [NumTenants-1:0]                 held;
@@ -122,6 +126,9 @@ module ud_egress
   // ---------------------------------------------------------------------------
   // Candidates
 
+  assign arrival.token = dec_i.tag.token;
+  assign arrival.cause = dec_i.tag.cause;
+  assign arrival.gap = dec_i.tag.gap;
   assign arrival.void_msg = dec_i.tag.void_msg || closed_bad(dec_i.tag.frame_tag);
   assign arrival.fault = dec_i.fault;
   assign arrival.frame_tag = dec_i.tag.frame_tag;
@@ -135,7 +142,8 @@ module ud_egress
       has_cand[t] = head_valid_q[t] || arriving[t];
       cand_fault[t] = cand[t].fault || tenant_cfg_i[t].faulted;
       cand_void[t] = cand[t].void_msg || closed_bad(cand[t].frame_tag);
-      drop[t] = has_cand[t] && (cand_fault[t] || cand_void[t]);
+      cand_cause[t] = drop_cause(cand[t].cause, cand_fault[t], cand_void[t]);
+      drop[t] = has_cand[t] && (cand[t].token || (cand_cause[t] != DropNone));
       bucket_ok[t] = (tenant_cfg_i[t].bucket_rate == '0) || (level_q[t][LevelW-1:FracW] != '0);
       cand_open[t] = (cand[t].frame_tag == open_tag_q) && !closing;
       held[t] = cand_open[t] && (cand[t].msg_no[MsgNoW-1:MapW] != '0 || cancel_hold[t]);
@@ -143,13 +151,14 @@ module ud_egress
     end
   end
 
-  // Free the context in the cycle its record is written
+  // Free the context in the cycle its record or token is written
   always_comb begin
-    release_o         = '0;
-    release_o.valid   = dec_i.valid;
-    release_o.tenant  = dec_i.tag.tenant;
-    release_o.ctx     = dec_i.tag.ctx;
-    release_o.dropped = dec_i.fault || tenant_cfg_i[dec_i.tag.tenant].faulted || arrival.void_msg;
+    release_o = '0;
+    release_o.valid = dec_i.valid;
+    release_o.tenant = dec_i.tag.tenant;
+    release_o.ctx = dec_i.tag.ctx;
+    release_o.dropped = dec_i.fault || tenant_cfg_i[dec_i.tag.tenant].faulted || arrival.void_msg
+        || dec_i.tag.token || (dec_i.tag.cause != DropNone);
   end
 
   // ---------------------------------------------------------------------------
@@ -204,13 +213,13 @@ module ud_egress
   end
 
   // ---------------------------------------------------------------------------
-  // Arbiter: tenants that are not backlogged first, then weighted round robin
+  // Arbiter: tenants with an empty feature-vector queue first, then weighted round robin
 
-  // A tenant with cancels to drain or a second record queued is bursting at the output, and
-  // waits in the second class with the tenants that the scheduler finds backlogged.
+  // A tenant with cancels to drain or a second entry queued is bursting at the output, and
+  // waits in the second class with the tenants whose feature-vector queue holds an entry.
   always_comb begin
     for (int t = 0; t < NumTenants; t++) begin
-      out_backlogged[t] = backlogged_i[t] || cancel_busy[t] || (count_q[t] != '0);
+      out_backlogged[t] = queued_i[t] || cancel_busy[t] || (count_q[t] != '0);
     end
   end
 
@@ -395,7 +404,7 @@ module ud_egress
   // ---------------------------------------------------------------------------
   // Credits and counters
 
-  // A record leaving the stream and a dropped head of the same tenant can meet in one
+  // A record leaving the stream and a token or dropped head of the same tenant can meet in one
   // cycle, so owed credits are counted and returned one per cycle. Cancels hold no credit.
   always_comb begin
     for (int t = 0; t < NumTenants; t++) begin
@@ -418,13 +427,16 @@ module ud_egress
 
   assign out_credit_o = credit_q;
 
+  // Retire the head once, with the overflow drops queued ahead of it
   always_comb begin
     for (int t = 0; t < NumTenants; t++) begin
-      evt_d[t]            = '0;
-      evt_d[t].decision   = sent_record[t];
-      evt_d[t].cancel     = sent_cancel[t];
-      evt_d[t].drop_fault = drop[t] && cand_fault[t];
-      evt_d[t].drop_void  = drop[t] && !cand_fault[t];
+      evt_d[t]                = '0;
+      evt_d[t].decision       = sent_record[t];
+      evt_d[t].cancel         = sent_cancel[t];
+      evt_d[t].drop_truncated = drop[t] && (cand_cause[t] == DropTruncated);
+      evt_d[t].drop_fault     = drop[t] && (cand_cause[t] == DropFault);
+      evt_d[t].drop_void      = drop[t] && (cand_cause[t] == DropVoid);
+      evt_d[t].drop_overflow  = take[t] ? cand[t].gap : '0;
     end
   end
 
@@ -460,6 +472,14 @@ module ud_egress
         found = 1'b1;
       end
     end
+  endfunction
+
+  // First cause wins, and a fault of a record goes ahead of its frame closing bad
+  function automatic ud_drop_cause_e drop_cause(ud_drop_cause_e cause, logic fault, logic void_msg);
+    if (cause != DropNone) return cause;
+    if (fault) return DropFault;
+    if (void_msg) return DropVoid;
+    return DropNone;
   endfunction
 
   // Frame closed bad
@@ -535,6 +555,16 @@ module ud_egress
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_i.valid |-> release_o.valid)
   else $error("ud_egress: record without release");
 
+  a_token_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dec_i.valid && dec_i.tag.token |-> dec_i.tag.cause != DropNone)
+  else $error("ud_egress: token of tenant %0d without a drop cause", dec_i.tag.tenant);
+
+  a_token_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dec_i.valid && dec_i.tag.token |-> release_o.dropped)
+  else $error("ud_egress: token released as a decision");
+
   for (genvar t = 0; t < NumTenants; t++) begin : g_check
     a_no_overflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -571,9 +601,24 @@ module ud_egress
 
     a_one_event :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-        {evt_o[t].decision, evt_o[t].drop_fault, evt_o[t].drop_void}
+        {evt_o[t].decision, evt_o[t].drop_truncated, evt_o[t].drop_fault, evt_o[t].drop_void}
     ))
     else $error("ud_egress: tenant %0d counted twice in a cycle", t);
+
+    a_one_retire :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(sent_record[t] && drop[t]))
+    else $error("ud_egress: tenant %0d retired a record and a drop in one cycle", t);
+
+    a_token_not_sent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        has_cand[t] && cand[t].token |-> drop[t] && !sent_record[t] && !mark[t])
+    else $error("ud_egress: tenant %0d token did not retire at the head", t);
+
+    a_gap_with_retire :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        evt_o[t].drop_overflow != '0 |-> evt_o[t].decision || evt_o[t].drop_truncated
+        || evt_o[t].drop_fault || evt_o[t].drop_void)
+    else $error("ud_egress: tenant %0d counted overflow drops without a retirement", t);
   end
   // verilator lint_on SYNCASYNCNET
 `endif
