@@ -232,14 +232,26 @@ Decide and egress
 
 ``ud_decide`` takes ``sums_o`` and presents ``dec_o`` two cycles later
 from a register. It never stalls, because the scheduler admits a context
-only with a reserved output-queue entry. ``ud_egress`` loads a record into
-the output register straight away when the tenant's queue is empty and
-the register is free or being emptied, and otherwise queues it. A tenant
-counts as backlogged at the output while the scheduler says so, while it
-has cancels to send, or while a second record waits in its queue.
-``release_o`` frees the context in the cycle the record is written.
-``out_credit_o[t]`` returns one credit when a record of tenant *t* leaves
-the output register.
+only with a reserved output-queue entry. ``ud_egress`` writes
+records and tokens into the tenant's output queue, a head register with
+a store behind it, in the order they arrive. A token is a message dropped
+upstream, and carries its cause in its tag. A record is loaded into the output
+register straight away when the tenant's queue is empty and the register
+is free or being emptied, and otherwise queues. Every entry retires once
+at the head. A record retires when it is loaded into the output register
+or when it is dropped at the head (void or fault). A token retires in the
+cycle it stands at the head, without the arbiter, the token bucket or
+``tready``. ``evt_o[t]`` reports each retirement from a register, at most
+one per tenant a cycle, with the overflow gap that the entry's tag
+carries, and ``ud_regs`` counts from it.
+
+A tenant counts as bursting at the output while its feature-vector queue
+holds an entry (``queued_o`` of ``ud_sched``), while it has cancels to
+send, or while a second entry waits in its output queue. ``release_o``
+frees the context in the cycle its record or token is written, with
+``dropped`` set for a token. ``out_credit_o[t]`` returns one credit when a
+record of tenant *t* leaves the output register, and when a token or a
+dropped record of tenant *t* leaves the head.
 
 Latency budget
 --------------

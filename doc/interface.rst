@@ -385,10 +385,24 @@ is at least ``fire_min_margin``.
 
 Every subscribed message yields exactly one decision record or one counted
 drop. A tenant's records leave in the order of its messages' sequence
-numbers. Records of different tenants may interleave in any order. A drop
-is counted in the cycle the message is dropped, which can come before the
-record of an older message of the same tenant leaves, so the order
-between a tenant's drop counts and its records is free.
+numbers. Records of different tenants may interleave in any order.
+
+Each subscribed message of a tenant retires once, at the head of the
+tenant's output queue, and a tenant's messages retire in sequence order.
+A record retires when it is loaded for presentation on ``dec_tvalid``. A
+message that is dropped retires when it reaches the head, whatever the
+output stream is doing, and steps the drop counter of its cause. A record
+that reaches the head after its frame closed bad or while its tenant is
+faulted is dropped there, and counted in ``DROP_FAULT`` if both apply.
+When messages are dropped because the tenant's feature-vector queue was
+full, ``DROP_OVERFLOW`` steps by their number in the update that counts
+the next message that had already left that queue, so one retirement can
+add several overflow drops. ``DECISIONS`` and the four drop counters
+step two cycles after the retirement, so at any time they cover a prefix
+of the tenant's subscribed messages in sequence order, apart from the
+overflow drops behind the last retired message. A message that starts
+while its tenant is faulted and has no earlier message outstanding is
+counted in ``DROP_FAULT`` at once.
 
 Decision records
 ~~~~~~~~~~~~~~~~
@@ -653,8 +667,8 @@ Other shared stages
 At leaf reads, the cross-bank adder and the top-two network, the work of
 a tenant that is not backlogged goes ahead of the work of backlogged
 tenants. At scoring admission the same holds for tenants that own wheel
-slots, and tenants without slots are admitted in age order. At the output, a tenant goes first when it is
-not backlogged, has no cancels to send and has at most one record waiting,
+slots, and tenants without slots are admitted in age order. At the output, a tenant goes first when its
+feature-vector queue is empty, it has no cancels to send and at most one entry waits in its output queue,
 in round robin among such tenants. The others share the remaining cycles
 by weighted round robin with ``OUT_WEIGHT`` records a round. Collisions
 between tenants that all go first are possible and lie outside the

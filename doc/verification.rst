@@ -66,6 +66,13 @@ final line with its pass and fail counts.
    * - ``test-regs``
      - Unit
      - Register map, access errors, load-port decoding and responses
+   * - ``test-egress``
+     - Unit
+     - Records and tokens of eight tenants with random backpressure,
+       frames that close bad and faulted tenants, on fixed seeds. Each
+       entry retires once, in order, with its cause and overflow gap,
+       tokens retire while the output is stalled, and every credit and
+       owed cancel comes back.
    * - ``test-ref``
      - Model
      - Hand-worked cases of the reference model alone
@@ -423,7 +430,8 @@ The assertion files under ``dv/sva/`` carry the same port-level
 properties as concurrent assertions and are bound into
 ``ud_sched_bank``, ``ud_sched_queue``, ``ud_sched_tenant``,
 ``ud_cmp_bank``, ``ud_score`` and ``ud_egress``. Every top-level test
-runs all of them, and the scheduler bench runs the three scheduler files.
+runs all of them, the scheduler bench runs the three scheduler files, and
+the output bench runs ``ud_egress_sva``.
 The last column of the table names the simulation twin of each job.
 
 .. list-table::
@@ -530,12 +538,27 @@ The last column of the table names the simulation twin of each job.
      - ``ud_egress``, reduced size
      - A tenant's decision records leave in order, each once and only
        after they arrived. Its cancels leave in ascending order, each
-       for a record already sent. Every record that arrived has been
-       sent, dropped or is still queued. The scheduler's credits, record
-       order and frame order are assumptions, and every record belongs
-       to the open frame.
+       for a record already sent. Every record or token that arrived has
+       been sent, dropped or is still queued. The scheduler's credits,
+       record order and frame order are assumptions, every record
+       belongs to the open frame, and every token has a cause.
      - Bounded proof from reset, depth 12 (bitwuzla)
      - ``ud_egress_sva``
+   * - ``ud_formal_egress_token``
+     - ``ud_egress``, reduced size, the same assumptions
+     - The harness watches one position in the write order of one
+       tenant, both chosen freely in the reset cycle. Records and tokens
+       retire at most one a cycle and only after they were written. The
+       watched entry retires in its own turn, a token as one drop of its
+       cause and a record as a decision with its own sequence number or
+       as a void or fault drop, and the retirement counts the entry's
+       overflow gap. No gap is counted without a retirement, and once
+       the queue is empty the gaps counted equal the gaps written.
+     - Bounded proof from reset, depth 12 (bitwuzla)
+     - ``ud_egress_sva`` (``a_retire_written``, ``a_token_in_order``,
+       ``a_record_in_order``, ``a_record_cause``, ``a_record_drop``,
+       ``a_gap_once``, ``a_gaps_counted``, ``a_one_retire`` and
+       ``a_none_lost``), over every entry
    * - ``ud_formal_tenant``
      - ``ud_sched_tenant``, layout size (two contexts, eight-entry queue)
      - A context is bound only while it is free. A context in scoring
