@@ -9,12 +9,10 @@ module ud_sched_bank_sva
     input logic           [NumTenants-1:0] ready_i,
     input logic           [NumTenants-1:0] prefix_ready_i,
     input logic           [NumTenants-1:0] backlogged_i,
-    input logic           [NumTenants-1:0] queued_i,
     input logic                            hold_i,
     input logic                            grant_o,
     input logic           [   TenantW-1:0] grant_tenant_o,
     input logic                            grant_prefix_o,
-    input logic                            grant_backlogged_o,
     input logic           [NumTenants-1:0] has_slot_o
 );
 
@@ -26,7 +24,7 @@ module ud_sched_bank_sva
   logic      [NumTenants-1:0] backlogged;
   ud_wheel_t                  slot;
 
-  // Follow the wheel from slot 0 after reset
+  // Follow the wheel from slot 0 after reset, standing still in claimed cycles
   always_comb begin
     owned = '0;
     for (int i = 0; i < WheelSlots; i++) begin
@@ -41,8 +39,10 @@ module ud_sched_bank_sva
       position_q <= '0;
       owned_q    <= '0;
     end else begin
-      position_q <= position_q + 1'b1;
-      owned_q    <= owned;
+      if (!hold_i) begin
+        position_q <= position_q + 1'b1;
+      end
+      owned_q <= owned;
     end
   end
 
@@ -58,14 +58,13 @@ module ud_sched_bank_sva
 
   a_owner_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot.valid && ready_i[slot.tenant]
-      && (!backlogged[slot.tenant] || !hold_i || !queued_i[slot.tenant])
+      !hold_i && slot.valid && ready_i[slot.tenant]
       |-> grant_o && (grant_tenant_o == slot.tenant) && !grant_prefix_o)
   else $error("ud_sched_bank_sva: owner %0d of slot %0d lost it", slot.tenant, position_q);
 
   a_owner_prefix :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot.valid && !backlogged[slot.tenant] && !ready_i[slot.tenant]
+      !hold_i && slot.valid && !backlogged[slot.tenant] && !ready_i[slot.tenant]
       && prefix_ready_i[slot.tenant] |-> grant_o && (grant_tenant_o == slot.tenant)
       && grant_prefix_o)
   else
@@ -81,14 +80,9 @@ module ud_sched_bank_sva
         "ud_sched_bank_sva: tenant %0d inside its share granted outside its slots", grant_tenant_o
     );
 
-  a_backlogged_flag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_o |-> grant_backlogged_o == backlogged[grant_tenant_o])
-  else $error("ud_sched_bank_sva: backlogged flag wrong for tenant %0d", grant_tenant_o);
-
-  a_claim_all_queued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i && (queued_i == '1) |-> !grant_o)
-  else $error("ud_sched_bank_sva: grant on a claimed cycle with every tenant queued");
+  a_claim_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !grant_o)
+  else $error("ud_sched_bank_sva: grant in a claimed cycle");
 
   a_has_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 has_slot_o == $past(owned))
@@ -98,17 +92,15 @@ module ud_sched_bank_sva
 endmodule
 
 bind ud_sched_bank ud_sched_bank_sva u_sched_bank_sva (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .wheel_i           (wheel_i),
-    .ready_i           (ready_i),
-    .prefix_ready_i    (prefix_ready_i),
-    .backlogged_i      (backlogged_i),
-    .queued_i          (queued_i),
-    .hold_i            (hold_i),
-    .grant_o           (grant_o),
-    .grant_tenant_o    (grant_tenant_o),
-    .grant_prefix_o    (grant_prefix_o),
-    .grant_backlogged_o(grant_backlogged_o),
-    .has_slot_o        (has_slot_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .wheel_i       (wheel_i),
+    .ready_i       (ready_i),
+    .prefix_ready_i(prefix_ready_i),
+    .backlogged_i  (backlogged_i),
+    .hold_i        (hold_i),
+    .grant_o       (grant_o),
+    .grant_tenant_o(grant_tenant_o),
+    .grant_prefix_o(grant_prefix_o),
+    .has_slot_o    (has_slot_o)
 );

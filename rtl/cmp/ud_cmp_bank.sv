@@ -71,6 +71,7 @@ module ud_cmp_bank
   logic                                        read_en;
 
   logic                                        wr_pending;
+  logic                                        wr_free;
   logic                                        wr_en;
   logic                                        wr_blocked;
   logic         [ SpacingW-1:0]                spacing_q;
@@ -124,8 +125,9 @@ module ud_cmp_bank
 
   // Host row write
   assign wr_pending = row_wr_i.valid && (32'(row_wr_i.bank) == Bank);
-  assign wr_en = wr_pending && !grant_i.valid && (spacing_q == '0);
-  assign wr_blocked = wr_pending && grant_i.valid && (spacing_q == '0);
+  assign wr_free = wr_pending && (spacing_q == '0);
+  assign wr_en = wr_free && !grant_i.valid && !claim_q;
+  assign wr_blocked = wr_free && grant_i.valid;
   assign row_wr_ready_o = wr_en;
   assign host_claim_o = claim_q;
 
@@ -140,18 +142,21 @@ module ud_cmp_bank
     end
   end
 
-  // Claim the RAM after 255 cycles lost to grants and hold the claim until the write. The claim
-  // register steers the arbiter a cycle late, so the write loses at most 256 cycles in all.
+  // Claim the bank's next cycle for one cycle once 255 cycles are lost to grants. The arbiter
+  // grants nothing while the claim is high, and its grant register empties the RAM a cycle later,
+  // so the write loses at most 256 cycles and lands in the claimed cycle. The write skips a free
+  // cycle under the claim itself to avoid leaving the claimed cycle unused.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q  <= '0;
       claim_q <= 1'b0;
-    end else if (wr_en || !wr_pending) begin
-      wait_q  <= '0;
-      claim_q <= 1'b0;
-    end else if (wr_blocked && !claim_q) begin
-      wait_q  <= wait_q + 1'b1;
-      claim_q <= wait_q == WaitLimit;
+    end else begin
+      claim_q <= wr_blocked && !claim_q && (wait_q == WaitLimit);
+      if (wr_en || !wr_pending) begin
+        wait_q <= '0;
+      end else if (wr_blocked && !claim_q) begin
+        wait_q <= wait_q + 1'b1;
+      end
     end
   end
 
@@ -405,15 +410,14 @@ module ud_cmp_bank
       ram_we |-> 32'(since_write_q) >= 32'(SpacingCycles))
   else $error("ud_cmp_bank %0d: host writes closer than 64 cycles", Bank);
 
-  a_claim_writes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) host_claim_o && !grant_i.valid |-> ram_we)
-  else $error("ud_cmp_bank %0d: claimed cycle without a grant or a host write", Bank);
+  a_claim_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) host_claim_o |=> !host_claim_o)
+  else $error("ud_cmp_bank %0d: host claim longer than one cycle", Bank);
 
-  a_claim_ends_with_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) host_claim_o |=> host_claim_o == !$past(
-      ram_we
-  ))
-  else $error("ud_cmp_bank %0d: host claim not held exactly until the write", Bank);
+  a_claim_writes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_claim_o ##1 wr_pending && !grant_i.valid |-> ram_we)
+  else $error("ud_cmp_bank %0d: claimed cycle without the host write", Bank);
 
   a_ready_only_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_wr_ready_o |-> wr_pending)

@@ -68,7 +68,6 @@ module ud_sched
   logic [NumBanks-1:0] bank_grant;
   logic [NumBanks-1:0][TenantW-1:0] bank_tenant;
   logic [NumBanks-1:0] bank_prefix;
-  logic [NumBanks-1:0] bank_backlogged;
   logic [NumTenants-1:0] queued;
   logic [NumBanks-1:0][NumTenants-1:0] bank_has_slot;
   logic [NumTenants-1:0] reserved;
@@ -211,22 +210,20 @@ module ud_sched
       assign bank_prefix_ready[t] = prefix_ready[t][b];
     end
 
-    // A host claim holds deficit grants and the grants of slot owners with queued work
+    // A host claim takes the bank for one cycle and holds its wheel
     ud_sched_bank u_bank (
-        .clk_i             (clk_i),
-        .rst_ni            (rst_ni),
-        .wheel_i           (wheel_i[b]),
-        .ready_i           (bank_ready),
-        .prefix_ready_i    (bank_prefix_ready),
-        .backlogged_i      (backlogged_o),
-        .queued_i          (queued),
-        .weight_i          (weight),
-        .hold_i            (host_claim_i[b]),
-        .grant_o           (bank_grant[b]),
-        .grant_tenant_o    (bank_tenant[b]),
-        .grant_prefix_o    (bank_prefix[b]),
-        .grant_backlogged_o(bank_backlogged[b]),
-        .has_slot_o        (bank_has_slot[b])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .wheel_i       (wheel_i[b]),
+        .ready_i       (bank_ready),
+        .prefix_ready_i(bank_prefix_ready),
+        .backlogged_i  (backlogged_o),
+        .weight_i      (weight),
+        .hold_i        (host_claim_i[b]),
+        .grant_o       (bank_grant[b]),
+        .grant_tenant_o(bank_tenant[b]),
+        .grant_prefix_o(bank_prefix[b]),
+        .has_slot_o    (bank_has_slot[b])
     );
 
     assign winner = bank_tenant[b];
@@ -414,9 +411,8 @@ module ud_sched
   // verilator lint_off SYNCASYNCNET
   for (genvar b = 0; b < NumBanks; b++) begin : g_check
     a_claim_hold :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        host_claim_i[b] && bank_grant[b] |-> !bank_backlogged[b] || !queued[bank_tenant[b]])
-    else $error("ud_sched: grant to a queued tenant on bank %0d after a host claim", b);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) host_claim_i[b] |-> !bank_grant[b])
+    else $error("ud_sched: grant on bank %0d in a claimed cycle", b);
 
     a_grant_ready :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -9,13 +9,11 @@ module ud_sched_bank
     input  logic           [NumTenants-1:0]              ready_i,
     input  logic           [NumTenants-1:0]              prefix_ready_i,
     input  logic           [NumTenants-1:0]              backlogged_i,
-    input  logic           [NumTenants-1:0]              queued_i,
     input  logic           [NumTenants-1:0][WeightW-1:0] weight_i,
     input  logic                                         hold_i,
     output logic                                         grant_o,
     output logic           [   TenantW-1:0]              grant_tenant_o,
     output logic                                         grant_prefix_o,
-    output logic                                         grant_backlogged_o,
     output logic           [NumTenants-1:0]              has_slot_o
 );
 
@@ -41,7 +39,6 @@ module ud_sched_bank
   logic        [NumTenants-1:0]              backlogged;
   logic        [NumTenants-1:0]              full_cand;
   logic        [NumTenants-1:0]              owner_cand;
-  logic        [NumTenants-1:0]              keep_cand;
   logic        [NumTenants-1:0]              prefix_cand;
   logic        [NumTenants-1:0]              deficit_ready;
   logic        [NumTenants-1:0]              deficit_credit;
@@ -97,7 +94,6 @@ module ud_sched_bank
   assign full_cand = ~backlogged & owner & ready_i;
   assign prefix_cand = ~backlogged & owner & prefix_ready_i & ~ready_i;
   assign owner_cand = backlogged & owner & ready_i;
-  assign keep_cand = owner_cand & ~queued_i;
   assign deficit_ready = backlogged & ready_i;
 
   for (genvar t = 0; t < NumTenants; t++) begin : g_credit
@@ -109,23 +105,18 @@ module ud_sched_bank
   assign deficit_cand = refill ? deficit_ready : deficit_credit;
   assign deficit_pick = round_robin(deficit_cand, deficit_last_q);
 
-  // Slot owner first, then its prefix pass, then the backlogged. A host claim holds a backlogged
-  // owner only while its queue holds an entry, because an owner backlogged by two arrived
-  // contexts alone can still fit its share.
+  // A host claim takes the whole cycle, then the slot owner, its prefix pass and the backlogged
   always_comb begin
     kind           = GrantNone;
     grant_tenant_o = '0;
-    if (full_cand != '0) begin
+    if (hold_i) begin
+      kind = GrantNone;
+    end else if (full_cand != '0) begin
       kind           = GrantReserved;
       grant_tenant_o = wheel_slot.tenant;
     end else if (prefix_cand != '0) begin
       kind           = GrantPrefix;
       grant_tenant_o = wheel_slot.tenant;
-    end else if (keep_cand != '0) begin
-      kind           = GrantOwner;
-      grant_tenant_o = wheel_slot.tenant;
-    end else if (hold_i) begin
-      kind = GrantNone;
     end else if (owner_cand != '0) begin
       kind           = GrantOwner;
       grant_tenant_o = wheel_slot.tenant;
@@ -138,20 +129,23 @@ module ud_sched_bank
   assign grant_o = kind != GrantNone;
   assign grant_prefix_o = kind == GrantPrefix;
   assign has_slot_o = has_slot_q;
-  assign grant_backlogged_o = (kind == GrantOwner) || (kind == GrantDeficit);
 
-  // Advance the wheel and track which tenants own slots
+  // Advance the wheel and track which tenants own slots. The wheel stands still in a claimed
+  // cycle, so every tenant's slots move one cycle later and none is lost to the claim.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wheel_pos_q <= '0;
       has_slot_q  <= '0;
     end else begin
-      wheel_pos_q <= wheel_pos_q + 1'b1;
-      has_slot_q  <= has_slot;
+      if (!hold_i) begin
+        wheel_pos_q <= wheel_pos_q + 1'b1;
+      end
+      has_slot_q <= has_slot;
     end
   end
 
-  // Charge one row per deficit grant and refill at the end of a round
+  // Charge one row per deficit grant and refill at the end of a round, holding every deficit
+  // in a claimed cycle
   always_comb begin
     for (int t = 0; t < NumTenants; t++) begin
       logic winner;
@@ -175,7 +169,9 @@ module ud_sched_bank
       if (kind == GrantDeficit) begin
         deficit_last_q <= grant_tenant_o;
       end
-      deficit_q <= deficit_d;
+      if (!hold_i) begin
+        deficit_q <= deficit_d;
+      end
     end
   end
 
@@ -185,14 +181,20 @@ module ud_sched_bank
   // Lint counts the reset in disable iff as a synchronous use of it.
   // verilator lint_off SYNCASYNCNET
   a_hold_blocks :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hold_i && grant_backlogged_o |-> owner[grant_tenant_o] && !queued_i[grant_tenant_o])
-  else $error("ud_sched_bank: grant to a backlogged tenant while held");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !grant_o)
+  else $error("ud_sched_bank: grant in a claimed cycle");
+
+  a_hold_keeps_wheel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |=> $stable(
+      wheel_pos_q
+  ) && $stable(
+      deficit_q
+  ))
+  else $error("ud_sched_bank: wheel or deficits moved in a claimed cycle");
 
   a_owner_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (full_cand != '0) || (keep_cand != '0) || (!hold_i && (owner_cand != '0))
-      |-> grant_o && owner[grant_tenant_o])
+      !hold_i && ((full_cand | owner_cand) != '0) |-> grant_o && owner[grant_tenant_o])
   else $error("ud_sched_bank: owner with a ready row lost its own slot");
 
   a_grant_ready :
@@ -212,7 +214,7 @@ module ud_sched_bank
 
   a_work_conserving :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((full_cand | prefix_cand) != '0) || (!hold_i && (deficit_ready != '0)) |-> grant_o)
+      !hold_i && ((full_cand | prefix_cand | deficit_ready) != '0) |-> grant_o)
   else $error("ud_sched_bank: eligible row left idle");
 
   a_one_owner :

@@ -82,13 +82,17 @@ module tb_ud_sched;
   ud_grant_t grant_d1[NumBanks];
   ud_grant_t grant_d2[NumBanks];
   logic [NumBanks-1:0] claim_d1;
+  logic [NumBanks-1:0] claim_d2;
   logic [NumTenants-1:0] backlogged_d1;
-  longint edges = 0;
-  int slot_d1;
+  longint moves[NumBanks];
+  int slot_d1[NumBanks];
   int owner_claims;
 
-  // Count clock edges since reset, which is the wheel position of the current decision
-  always @(posedge clk) edges <= rst_n ? edges + 1 : 0;
+  // Count the wheel moves of each bank since reset, which give the wheel position of the current
+  // decision. A bank's wheel stands still in a claimed cycle.
+  always @(posedge clk)
+    for (int b = 0; b < NumBanks; b++)
+      moves[b] <= rst_n ? moves[b] + longint'(!host_claim[b]) : 0;
 
   // Per tenant
   int ctx_seq[NumTenants][NumContexts];
@@ -398,8 +402,9 @@ module tb_ud_sched;
       bank_switches[b] = 0;
     end
     claim_d1 = '0;
+    claim_d2 = '0;
     backlogged_d1 = '0;
-    slot_d1 = 0;
+    slot_d1 = '{default: 0};
     owner_claims = 0;
     seq = 0;
     for (int i = 0; i < tc.frames; i++) make_frame(i, seq);
@@ -767,18 +772,19 @@ module tb_ud_sched;
   function automatic void sample ();
     for (int b = 0; b < NumBanks; b++) begin
       if (grant_d1[b].valid) check_grant(b, grant_d1[b]);
-      // Check that a claim leaves a backlogged tenant only the slots it owns
-      if (grant[b].valid && (tc.wheel || (claim_d1[b] && backlogged_d1[grant[b].tenant]))) begin
+      // Check that a claim takes the whole cycle and moves the slots behind it
+      check(!(grant[b].valid && claim_d1[b]), $sformatf("bank %0d granted in a claimed cycle", b));
+      if (grant[b].valid && tc.wheel) begin
         check(
-            (wheel[b][slot_d1].valid && wheel[b][slot_d1].tenant == grant[b].tenant)
-                || (backlogged_d1[grant[b].tenant] && !claim_d1[b]),
+            (wheel[b][slot_d1[b]].valid && wheel[b][slot_d1[b]].tenant == grant[b].tenant)
+                || backlogged_d1[grant[b].tenant],
             $sformatf(
-            "bank %0d granted tenant %0d in slot %0d after a host claim or inside its share",
+            "bank %0d granted tenant %0d in slot %0d inside its share",
             b,
             grant[b].tenant,
-            slot_d1
+            slot_d1[b]
             ));
-        if (claim_d1[b] && backlogged_d1[grant[b].tenant]) owner_claims++;
+        if (claim_d2[b] && wheel[b][slot_d1[b]].tenant == grant[b].tenant) owner_claims++;
       end
     end
 
@@ -824,10 +830,11 @@ module tb_ud_sched;
     for (int b = 0; b < NumBanks; b++) begin
       grant_d2[b] = grant_d1[b];
       grant_d1[b] = grant[b];
+      claim_d2[b] = claim_d1[b];
       claim_d1[b] = host_claim[b];
+      slot_d1[b]  = int'(moves[b] % longint'(WheelSlots));
     end
     backlogged_d1 = backlogged;
-    slot_d1 = int'(edges % longint'(WheelSlots));
   endfunction
 
   // Messages a tenant still has to account for
@@ -966,10 +973,9 @@ module tb_ud_sched;
       check(bank_switches[0] > 0, "no back-to-back message change in bank 0");
     end
     if (tc.claim_pct != 0) begin
-      $display("  %0d backlogged slot owners granted in their own slots under a host claim",
-               owner_claims);
+      $display("  %0d slot owners granted in the slot a host claim moved", owner_claims);
     end
-    if (tc.owner_claims) check(owner_claims > 0, "no backlogged slot owner granted under a claim");
+    if (tc.owner_claims) check(owner_claims > 0, "no slot owner granted in a slot a claim moved");
     if (tc.latency) begin
       $display("  latency checked on %0d messages, worst %0d cycles over the row count",
                latency_checked, latency_worst);
