@@ -176,14 +176,17 @@ flight gate the freeing of a dropped context, so a late redundant merge
 never reaches a reused context. Deciding passes gate scoring.
 
 The node RAM of a bank is free in every cycle in which its grant is not
-valid. A host row write uses the first such cycle, at most one in 64.
-After 256 cycles of waiting, ``host_claim_o[b]`` is raised and held until
-the write. While it is high the arbiter of bank *b* holds its deficit
-grants, and holds a backlogged slot owner's grant only while that
-owner's queue holds an entry (``queued_o`` of ``ud_sched_tenant``). The
-write takes the first cycle without a grant. An owner that is backlogged
-only by two fully arrived contexts keeps its slot, because it can still
-fit its share.
+valid. A host row write uses the first such cycle once the bank's
+one-in-64 spacing allows it. ``ud_cmp_bank`` counts the cycles that the
+write then loses to grants, and after 255 it raises ``host_claim_o[b]``
+for exactly one cycle. In that cycle the arbiter of bank *b* grants
+nothing, whatever the tenants' readiness, backlog or queues, and its
+wheel position and deficit counters stand still. The grant register
+leaves the RAM free one cycle later, and the write lands in that cycle,
+so it loses at most 256 cycles to grants. Every tenant's slots in the
+bank move one cycle later and no reserved slot is lost. The write does
+not take a free cycle while the claim itself is high, so the claimed
+cycle is never left empty.
 
 Leaf RAM writes are claimed in ``ud_score`` two cycles ahead. A claim
 blocks the exit request that the target sub-bank would send, so the leaf
@@ -295,10 +298,34 @@ on the last referenced beat, with four trees per bank.
    * - Output register through an empty queue
      - 1
      - 23
+   * - Forced host row claim in the busiest bank, at most one
+     - 1
+     - 24
 
-The record is presented in cycle 23, one cycle inside the 24-cycle target,
-as the ``latency`` test measures. A row settled by its prefix pass
-finishes one cycle earlier than its full pass would.
+Without a claim the record is presented in cycle 23, one cycle inside the
+24-cycle target, as the ``latency`` test measures. A row settled by its
+prefix pass finishes one cycle earlier than its full pass would.
+
+A forced row claim stops the wheel of one bank for one cycle, so a
+message whose rows are being granted there gets its remaining grants,
+and its record, one cycle later. It loses nothing in the other banks,
+because the record waits only for the last bank. Forced claims of the
+whole block are at least 256 cycles apart, because the load port holds
+one table write at a time and every claim follows a wait of 255 lost
+cycles of its own write. A message takes far fewer cycles than that, so
+it meets at most one claim, and its latency stays within the target and
+at most one cycle above its worst case alone. A message that arrives
+after a claim finds the wheel at another phase, which is a case of the
+tenant running alone.
+
+This needs one condition beyond the usual fit. The cycle that a claim
+moves must have been made up before the next claim of the block, so in
+every bank where the tenant owns slots, at least one of those slots in
+every 256 consecutive cycles must find the tenant without a ready row. A
+tenant whose rows fill every one of its slots without a break would
+carry the lost cycle into all its later messages and add one more with
+each claim. The interface specification lists this condition in its fit
+rule.
 
 The registers added for timing add no cycle to this path. The operand
 vector is registered in the cycle of the node read, and the queue writes

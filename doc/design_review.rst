@@ -552,18 +552,38 @@ fix column below was then checked against the RTL.
        waits until the bank idles, which a feed without gaps between
        frames can postpone indefinitely, and the load port waits with it.
      - Specification gap
-     - Open, known issue. The specification gives the 319-cycle bound
-       only while every slot owner of the bank has a queued entry. A
-       write still takes the first idle cycle, and the frame gap gives
-       one at the throughput target. Keeping one slot a bank unowned, or
-       letting a claim take one owned slot in 64, was not done.
-     - None
+     - Fixed. Once a pending row write has lost 256 cycles to grants, it
+       claims the bank's next cycle whichever tenant would have had it,
+       with no condition on the tenants' queues, backlog or readiness.
+       The claim is a one-cycle pulse. The arbiter grants nothing in the
+       claimed cycle and its wheel and deficit counters stand still for
+       it, so the owner of this case has each of its slots one cycle
+       later and loses none. A tenant that fits its share loses at most
+       one cycle a message, and the fit rule now asks that it leave one
+       of its slots in each bank unused in every 256 cycles, so that the
+       moved cycle is made up before the next claim. The row commit is
+       answered at most 320 cycles after its W beat. ``ud_formal_claim``
+       proves the bound on ``ud_sched_bank``, the grant register and
+       ``ud_cmp_bank`` together, with every tenant input free, by
+       k-induction at depth 4.
+     - ``ud_formal_claim``, ``ud_formal_bank`` (formal),
+       ``claim_row_bound``, ``host_claim_rows``,
+       ``review_claim_isolation`` (top level), ``claim_owner``,
+       ``eight_tenants_wheel`` (``test-sched``)
    * - R5-7
      - The claim bounds count from the write's request, which is not
        given in port terms, and the leaf claim works two cycles ahead of
        the RAM.
      - Specification gap
-     - Open. The tests count from the W beat to the B response and
-       report the figure, but the specification does not yet name
-       those cycles.
-     - ``host_claim_rows``, ``host_claim_leaves`` (top level)
+     - Fixed for row writes. The interface specification now gives the
+       row commit's bound in port terms, from the handshake of the W beat
+       that completes it to its B response or the next W beat being
+       accepted: 2 to 320 cycles. The 320 are one cycle for the load
+       port's request register, 62 cycles of spacing after a write to the
+       same bank in the cycle before the beat, 256 cycles lost to grants
+       and the claimed cycle, after which the response is presented. The
+       bank's part, a wait of at most 319 cycles for a request that starts
+       in any cycle, is proved, and the port's part is read from the load
+       port. The leaf writes get their own row in that table.
+     - ``ud_formal_claim`` (formal), ``claim_row_bound``,
+       ``host_claim_rows``, ``host_claim_leaves`` (top level)

@@ -509,9 +509,10 @@ Backlog timing
 
 Cycles here are counted from the first cycle after reset, which is cycle
 0. The arbiters of all banks decide in every cycle, and the decision of
-cycle *n* uses slot *n* mod 32 of each wheel. A row whose last field
-lands with a feed beat taken in cycle *X* can be granted in cycle *X*\ +2
-at the earliest.
+cycle *n* uses slot (*n* - *k*) mod 32 of the wheel of a bank that has
+had *k* forced row claims since reset (see `Host writes`_). A row whose
+last field lands with a feed beat taken in cycle *X* can be granted in
+cycle *X*\ +2 at the earliest.
 
 The decision of cycle *n* sees each tenant's backlog as it stood at the
 end of cycle *n*\ -1. The table gives the first decision that sees each
@@ -596,6 +597,10 @@ fits its reserved share. A model fits when all of these hold:
 * The tenant's messages never fill its contexts, so its queue stays
   empty. Two fully arrived contexts with rows left can still make such a
   tenant backlogged for a few cycles.
+* In every bank where the tenant owns slots, at least one of them in
+  every 256 consecutive cycles finds the tenant without a ready row, so
+  the cycle that a forced row claim moves is made up before the next
+  claim.
 
 A model stored in 64 full rows, eight per bank, meets the throughput
 target of 2,048 nodes per 64-byte message. A model set that leaves rows
@@ -617,33 +622,47 @@ Host writes
 ~~~~~~~~~~~
 
 Host writes into node rows and leaf words take cycles that their memory
-would otherwise spend idle, at most one cycle in 64 of a memory. A write
-that has waited 256 cycles takes the next cycle that the memory would
-spend on a backlogged tenant, except a cycle that a row write leaves to
-a slot owner as described below. A write never takes a cycle that a
-tenant that is not backlogged needs.
+would otherwise spend idle, at most one cycle in 64 of a memory.
 
-A row write leaves the owner of the current wheel slot its cycle when the
-owner has a ready row in that bank and its feature-vector queue is empty,
-even when two fully arrived contexts make the owner backlogged. Such a
-tenant can still fit its share, and a lost slot would delay its row to
-its next owned slot.
+A row write waits for a cycle in which its bank grants no row. Once the
+spacing allows the write, it counts the cycles that the bank spends on
+tenants, and after 256 of them it claims the bank's next cycle, whichever
+tenant would have had it. The bank grants nothing in the claimed cycle,
+and its wheel and its deficit counters stand still for that cycle, so
+every tenant's slots in the bank move one cycle later and no reserved
+slot is lost. The write lands in the claimed cycle. The bound below
+therefore holds whatever the tenants do. A tenant that fits its share
+loses at most one cycle of latency per message to a claim.
 
-A leaf write takes a leaf read only from a tenant whose feature-vector
-queue holds an entry, for the same reason. It also leaves every read of
-a tenant that has a message in scoring that was admitted while the
-tenant was not backlogged.
+The table gives the cycles from the handshake of the W beat that
+completes a write, which is cycle 0, to the first cycle in which
+``load_bvalid`` presents the burst's response, when that beat is the
+burst's last. When it is not, the same count ends in the first cycle in
+which ``load_wready`` is high for the next beat. The port takes no other
+beat in between.
 
-The 256 cycles are counted from the first cycle in which the one-in-64
-spacing allows the write, and only cycles that the memory spends on
-tenants count. A row write that follows another row write to the same
-bank therefore waits up to 63 cycles for the spacing and then loses at
-most 256 cycles to grants before its claim. After that it waits only
-through slots whose owners have an empty queue and a pass to grant
-there, full or prefix. While the queue of every tenant that owns a slot
-of the bank holds an entry, the write is therefore taken within 319
-cycles of its request. A leaf write is taken within 319 cycles of its
-request while the queue of every tenant that reads its leaf sub-bank
+.. list-table::
+   :header-rows: 1
+
+   * - Write
+     - Fewest cycles
+     - Most cycles
+     - Case of the most
+   * - Row commit
+     - 2
+     - 320
+     - The previous row write went to the same bank in cycle -1. The
+       spacing holds the write until cycle 63, it loses cycles 63 to 318
+       to grants, claims cycle 319 and lands there.
+
+A leaf write that has waited 256 cycles takes the next read of its leaf
+sub-bank from a backlogged tenant whose feature-vector queue holds an
+entry. It leaves every read of a tenant whose queue is empty, and every
+read of a tenant that has a message in scoring that was admitted while
+the tenant was not backlogged. The 256 cycles are counted from the first
+cycle in which the one-in-64 spacing allows the write, and only cycles
+that the memory spends on tenants count. A leaf write is taken within
+319 cycles of its request while the queue of every tenant that reads its leaf sub-bank
 holds an entry and none of their messages in scoring was admitted while
 its tenant was not backlogged.
 

@@ -459,14 +459,15 @@ The last column of the table names the simulation twin of each job.
    * - ``ud_formal_bank``
      - ``ud_sched_bank``, shipped size (eight tenants, 32-slot wheel)
      - One grant a cycle, to a tenant whose head row is ready, or
-       prefix-ready with no ready row for a prefix pass. The owner of the
-       current slot with a ready row is granted its full pass, unless its
-       queue holds an entry and a host claim holds the cycle. Otherwise an
-       owner that is not backlogged gets its prefix pass. A tenant that is
-       not backlogged is granted only in its own slots. Nothing is granted
-       in a claimed cycle while every tenant's queue holds an entry.
+       prefix-ready with no ready row for a prefix pass. Outside claimed
+       cycles the owner of the current slot with a ready row is granted
+       its full pass, an owner that is not backlogged and has no ready
+       row gets its prefix pass, and a ready backlogged tenant leaves no
+       cycle idle. A tenant that is not backlogged is granted only in its
+       own slots. A claimed cycle grants nothing and leaves the deficits
+       as they were.
      - Complete proof (abc pdr), with the wheel position counted by the
-       harness from slot 0 after reset
+       harness from slot 0 after reset and held in claimed cycles
      - ``ud_sched_bank_sva``
    * - ``ud_formal_cmp``
      - ``ud_cmp_bank``, reduced size (two tenants, full widths)
@@ -477,12 +478,14 @@ The last column of the table names the simulation twin of each job.
      - k-induction at depth 4 (yices)
      - ``ud_cmp_bank_sva`` and the unit's own ``a_read_in_partition``
    * - ``ud_formal_claim``
-     - ``ud_cmp_bank``, reduced size (two tenants, full widths)
+     - ``ud_sched_bank``, the scheduler's grant register and
+       ``ud_cmp_bank``, shipped size, with every tenant input of the
+       arbiter (wheel, readiness, backlog, weights) free
      - A host row write loses at most 256 cycles to grants once its
        64-cycle spacing allows it, and is taken within 319 cycles of its
-       request, while the scheduler grants nothing in the cycle after a
-       claim (every tenant's queue holds an entry, as ``ud_formal_bank``
-       proves)
+       request. The claim is a one-cycle pulse and the cycle after it
+       carries no grant. The only assumption is that a request holds
+       until it is taken.
      - k-induction at depth 4 (yices), with the harness's wait counts
        tied to the bank's spacing and wait counters as strengthening
        invariants
@@ -605,19 +608,18 @@ issue and has no simulation twin. What holds is the weaker order of
 ``ud_formal_tenant_drops``, in which the drop is decided before any
 younger message is scored.
 
-Host row writes are proved by ``ud_formal_claim``. The job first failed
-with the bank losing 257 cycles, one more than the specification allows,
-because the claim register steers the arbiter a cycle late. The bank now
-claims after 255 lost cycles, and the job passes with the
-specification's bound of 256. Its simulation counterpart is the bank's
-own pair of claim assertions, the top-level test ``host_claim_rows``,
-which measures the wait at the ports, and ``ud_cmp_claim_sva``. That
-bind file counts the grants a pending write loses once its spacing allows
-it, as the harness does, and checks that the claim register is set
-exactly when 255 have been lost and the write is still pending, and that
-a claimed write is taken in the first cycle without a grant. It does not
-assert the 256-cycle bound, because the bound holds only while every
-tenant is backlogged, which a bind file cannot see.
+Host row writes are proved by ``ud_formal_claim``, which joins the bank
+arbiter, the grant register and the comparator bank, so the claimed
+cycle is left free by the arbiter itself and not by an assumption. The
+claim register steers the arbiter a cycle late, so the bank claims after
+255 lost cycles and the write loses at most the specification's 256.
+Its simulation counterpart is the bank's own claim assertions, the
+top-level test ``host_claim_rows``, which measures the wait at the
+ports, and ``ud_cmp_claim_sva``. That bind file counts the grants a
+pending write loses once its spacing allows it, as the harness does. It
+checks that the claim is raised exactly when 255 have been lost, lasts
+one cycle, and is followed by a cycle without a grant that takes the
+write, and it asserts the 256-cycle and 319-cycle bounds.
 
 Host leaf writes are proved by ``ud_formal_leaf``. The leaf side waits
 for an idle cycle of its sub-bank and claims a read of tenants with queued
