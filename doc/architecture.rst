@@ -130,6 +130,12 @@ cycle if the load gets that bank's read, and in a later cycle otherwise.
 A window refills whenever a slot is free, so the served port can take a
 grant every cycle, and a load of the other port never empties it.
 
+A window stores each row mask as it was read and registers the model's
+feature mask of every cycle. The head row is checked against the feature
+mask of the cycle before, which is the one that the row's read used, so
+the fault flag starts from flops and the table read priority stays off
+its path. A row can still take a grant in the cycle after its read.
+
 A grant is not applied to the window in its own cycle. The window
 registers the pop and retires the head in the next cycle, and until then
 it presents the row after the head, its count less one and its head row

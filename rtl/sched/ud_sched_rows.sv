@@ -39,7 +39,19 @@ module ud_sched_rows
 
   typedef logic [WindowDepth-1:0] slot_sel_t;
 
-  logic [NumBanks-1:0] last_resolved;
+  logic [ NumBanks-1:0] last_resolved;
+  logic [NumFields-1:0] features_q;
+
+  // Check the head rows against the feature set of the previous cycle, which is the one their
+  // reads saw. Testing the row read itself put the table read priority, and through it the model
+  // setting, in front of the fault flag.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      features_q <= '0;
+    end else begin
+      features_q <= features_i;
+    end
+  end
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     slot_sel_t head_q, head_d;
@@ -51,7 +63,6 @@ module ud_sched_rows
     logic tried_q, tried_d;
     logic [PrefixDelay-1:0] flight_q, flight_d;
     logic [WindowDepth-1:0][NumFields-1:0] slot_mask_q;
-    logic [WindowDepth-1:0] slot_bad_q;
     slot_sel_t head;
     slot_sel_t head_base;
     logic [FillW-1:0] count_base;
@@ -65,12 +76,10 @@ module ud_sched_rows
     logic [NumFields-1:0] head_mask;
     logic tried;
     logic [PrefixDelay-1:0] flight;
-    logic [NumFields-1:0] fetch_mask;
     logic context_ready;
     logic context_prefix;
     logic [1:0] fresh_ready;
     logic [1:0] fresh_prefix;
-    logic fetch_bad;
     logic resolve;
     logic push;
     logic pop;
@@ -86,12 +95,12 @@ module ud_sched_rows
 
     always_comb begin
       head_mask = '0;
-      head_bad  = 1'b0;
       for (int i = 0; i < WindowDepth; i++) begin
         head_mask |= head[i] ? slot_mask_q[i] : '0;
-        head_bad |= head[i] && slot_bad_q[i];
       end
     end
+
+    assign head_bad = |(head_mask & ~features_q);
 
     // Start a load from an empty window. Its first row is read in the load cycle only when the
     // load gets the bank's read, because a served port about to run empty goes first.
@@ -104,8 +113,6 @@ module ud_sched_rows
     assign fetch_addr_o[b] = fetch_row_base;
     assign fetch_want_o[b] = (fetch_left_base != '0) && (count_base != FillW'(WindowDepth));
     assign fetch_need_o[b] = (fetch_left_q != '0) && (count < FillW'(2));
-    assign fetch_mask = fetch_mask_i[b];
-    assign fetch_bad = |(fetch_mask & ~features_i);
 
     // Retire the head on its full grant or when its prefix pass merges resolved
     assign resolve = flight[PrefixDelay-1] && resolved_i[b];
@@ -166,8 +173,7 @@ module ud_sched_rows
     for (genvar i = 0; i < WindowDepth; i++) begin : g_slot
       always_ff @(posedge clk_i) begin
         if (write[i]) begin
-          slot_mask_q[i] <= fetch_mask;
-          slot_bad_q[i]  <= fetch_bad;
+          slot_mask_q[i] <= fetch_mask_i[b];
         end
       end
     end
