@@ -18,9 +18,14 @@ module ud_regs_commit (
 );
 
   logic       valid_q;
+  logic       valid_d;
   logic       active_q;
+  logic       active_d;
   logic       pending_q;
+  logic       pending_d;
   logic [2:0] result_q;
+  logic       model_valid_q;
+  logic       model_slot_q;
   logic       shadow;
   logic       accept;
   logic       reject;
@@ -32,21 +37,36 @@ module ud_regs_commit (
   assign flip   = pending_q && msg_start_i;
 
   // Track the active slot
-  // After reset slot 1 reads as active, so the first model goes into slot 0.
+  always_comb begin
+    valid_d   = valid_q;
+    active_d  = active_q;
+    pending_d = pending_q;
+    if (flip) begin
+      valid_d   = 1'b1;
+      active_d  = shadow;
+      pending_d = 1'b0;
+    end else if (accept) begin
+      pending_d = 1'b1;
+    end
+  end
+
+  // After reset slot 1 reads as active, so the first model goes into slot 0. The model setting
+  // seen by the scheduler is kept in its own flops, because the scheduler takes it with a
+  // registered input budget. It shows a pending commit to the message that starts in its cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q   <= 1'b0;
-      active_q  <= 1'b1;
-      pending_q <= 1'b0;
-      result_q  <= '0;
+      valid_q       <= 1'b0;
+      active_q      <= 1'b1;
+      pending_q     <= 1'b0;
+      result_q      <= '0;
+      model_valid_q <= 1'b0;
+      model_slot_q  <= 1'b1;
     end else begin
-      if (flip) begin
-        valid_q   <= 1'b1;
-        active_q  <= shadow;
-        pending_q <= 1'b0;
-      end else if (accept) begin
-        pending_q <= 1'b1;
-      end
+      valid_q       <= valid_d;
+      active_q      <= active_d;
+      pending_q     <= pending_d;
+      model_valid_q <= valid_d || pending_d;
+      model_slot_q  <= pending_d ? !active_d : active_d;
       if (accept) begin
         result_q <= '0;
       end else if (reject) begin
@@ -55,9 +75,8 @@ module ud_regs_commit (
     end
   end
 
-  // Show a pending commit to the message that starts in this cycle
-  assign model_valid_o = valid_q || pending_q;
-  assign model_slot_o  = pending_q ? shadow : active_q;
+  assign model_valid_o = model_valid_q;
+  assign model_slot_o  = model_slot_q;
 
   // Report state
   assign valid_o       = valid_q;
@@ -89,6 +108,11 @@ module ud_regs_commit (
   a_active_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(flip) |-> $stable(active_q))
   else $error("ud_regs_commit: active slot changed without a commit");
+
+  a_model_setting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      model_valid_q == (valid_q || pending_q) && model_slot_q == (pending_q ? shadow : active_q))
+  else $error("ud_regs_commit: model setting flops out of step");
 
   a_valid_sticky :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(valid_q) |-> valid_q)
