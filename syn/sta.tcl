@@ -20,9 +20,10 @@ link_design $top
 puts "sta: cells [sta::network_leaf_instance_count]"
 source $::env(SYN_DIR)/ud.sdc
 
-# Move the loads of every data input onto one new port, so that OpenSTA sees a
-# single input delay. It makes one tag per input delay and its search slows down
-# with the square of their number (ud_cmp_bank has 20,780 inputs). Inputs are
+# Move the loads of every data input onto one new port per input delay, the
+# registered inputs on their own. OpenSTA makes one tag per input delay and its
+# search slows down with the square of their number (ud_cmp_bank has 20,780
+# inputs). Inputs are
 # ideal drivers without wire load, so every load keeps its arrival and slew. This
 # holds only while the constraints set no driving cell or input transition.
 set file [open $::env(SYN_DIR)/ud.sdc]
@@ -32,26 +33,39 @@ if {[regexp {set_driving_cell|set_drive|set_input_transition} [read $file]]} {
 close $file
 set merged [lsearch -all -inline -not -exact [all_inputs -no_clocks] $reset_port]
 unset_input_delay -clock clk $merged
-make_port data_inputs input
-make_net data_inputs
-connect_pin data_inputs [get_ports data_inputs]
+set registered_names {}
+foreach port $registered_inputs {
+  dict set registered_names [get_full_name $port] 1
+}
 set merged_nets {}
 set load_port {}
+foreach group {data_inputs registered_inputs} {
+  make_port $group input
+  make_net $group
+  connect_pin $group [get_ports $group]
+}
 foreach port $merged {
   set net [get_nets -quiet [get_full_name $port]]
   if {$net eq ""} {
     continue
   }
+  set group data_inputs
+  if {[dict exists $registered_names [get_full_name $port]]} {
+    set group registered_inputs
+  }
   dict set merged_nets $net 1
   foreach load [get_pins -quiet -of_objects $net] {
     dict set load_port [get_full_name $load] [get_full_name $port]
     disconnect_pin $net $load
-    connect_pin data_inputs $load
+    connect_pin $group $load
   }
 }
 set_input_delay -clock clk -max $input_max [get_ports data_inputs]
 set_input_delay -clock clk -min $input_min [get_ports data_inputs]
-puts "sta: [llength $merged] data inputs on one port, [dict size $load_port] loads moved"
+set_input_delay -clock clk -max $registered_max [get_ports registered_inputs]
+set_input_delay -clock clk -min $input_min [get_ports registered_inputs]
+puts "sta: [llength $merged] data inputs on two ports, [llength $registered_inputs] of them registered,\
+  [dict size $load_port] loads moved"
 
 # Stop where an output port shares a net with an input, because that path would be lost
 foreach port [all_outputs] {
@@ -103,6 +117,93 @@ proc report_units {min_max scene} {
   }
 }
 
+# Follow a pin back to the leaf that drives it, through inverters and buffers,
+# and name it as a flop, a constant or logic
+proc trace_driver {pin} {
+  set drivers [sta::net_driver_pins [get_nets -of_objects $pin]]
+  for {set step 0} {$step < 8} {incr step} {
+    if {[llength $drivers] != 1} {
+      return [list logic "[llength $drivers] drivers"]
+    }
+    set driver [lindex $drivers 0]
+    set cell [$driver instance]
+    set lib_cell [get_lib_cells -of_objects $cell]
+    set inputs [get_pins -of_objects $cell -filter "direction == input"]
+    if {[llength $inputs] == 0 && [regexp {^TIE} [get_name $lib_cell]]} {
+      return [list constant [get_full_name $cell]]
+    }
+    foreach input $inputs {
+      if {[get_property $input is_register_clock]} {
+        return [list flop [get_full_name $cell]]
+      }
+    }
+    if {[llength $inputs] != 1 || !([get_property $lib_cell is_buffer]
+      || [get_property $lib_cell is_inverter])} {
+      return [list logic [get_full_name $cell]]
+    }
+    set drivers [sta::net_driver_pins [get_nets -of_objects [lindex $inputs 0]]]
+  }
+  return [list logic "a chain of more than 8 inverters and buffers"]
+}
+
+# In a linked top, check every input given the registered budget against the
+# rule in ud.sdc, and fail the run on any pin that breaks it
+proc check_registered_inputs {} {
+  if {[llength [get_cells -quiet -filter "is_hierarchical == 1" *]] == 0} {
+    return
+  }
+  set failed 0
+  foreach link $::registered_links {
+    lassign $link unit inputs sender
+    set receivers [get_cells -quiet -hierarchical -filter "ref_name == $unit"]
+    set senders [get_cells -quiet -hierarchical -filter "ref_name == $sender"]
+    if {[llength $receivers] == 0 || [llength $senders] != 1} {
+      puts "sta: registered inputs of $unit from $sender:\
+        [llength $receivers] and [llength $senders] instances found, FAILED"
+      set failed 1
+      continue
+    }
+    set prefix "[get_full_name $senders]/"
+    foreach receiver $receivers {
+      set count [dict create flop 0 constant 0 logic 0]
+      set worst 0.0
+      foreach pin [get_pins -of_objects $receiver -filter "direction == input"] {
+        regsub {\[[0-9]+\]$} [get_property $pin lib_pin_name] "" base
+        if {$base ni $inputs} {
+          continue
+        }
+        lassign [trace_driver $pin] kind cell
+        if {$kind ne "logic" && [string first $prefix $cell] != 0} {
+          set kind logic
+        }
+        if {$kind eq "flop"} {
+          set driver [lindex [sta::net_driver_pins [get_nets -of_objects $pin]] 0]
+          foreach edge {rise fall} {
+            set arrival [get_property $driver arrival_max_$edge]
+            if {[string is double -strict $arrival] && $arrival > $worst} {
+              set worst $arrival
+            }
+          }
+        }
+        if {$kind eq "logic" && [dict get $count logic] < 10} {
+          puts "sta: registered input [get_full_name $pin] is driven by logic ($cell)"
+        }
+        dict incr count $kind
+      }
+      set late [expr {$worst > $::registered_clk_to_output}]
+      set verdict [expr {([dict get $count logic] == 0 && !$late) ? "passed" : "FAILED"}]
+      puts "sta: registered inputs of [get_full_name $receiver] from $sender:\
+        [dict get $count flop] flops, [dict get $count constant] constants,\
+        [dict get $count logic] logic, latest at [format %.1f $worst] ps\
+        against $::registered_clk_to_output ps, $verdict"
+      if {$verdict ne "passed"} {
+        set failed 1
+      }
+    }
+  }
+  puts "sta: registered inputs [expr {$failed ? "FAILED" : "passed"}]"
+}
+
 # Report setup at the slow corner
 if {"wc" in $corners} {
   set worst_setup [worst_slack -max -scene wc]
@@ -115,6 +216,7 @@ if {"wc" in $corners} {
     -unique_paths_to_endpoint -format end -digits 1
   puts "sta: worst setup slack (wc)"
   puts [format "clk %.1f" $worst_setup]
+  check_registered_inputs
 }
 
 # Report hold at the fast corner

@@ -97,13 +97,19 @@ runs="wc bc"
 for run in $runs; do
   CORNERS=${run/_/ } NETLISTS=$netlists timed sta_$run sta -no_init -exit "$syn_dir/sta.tcl" 2>&1 |
     grep --line-buffered -v "^Warning 1111" | tee "$OUT/sta_$run.log" |
-    { grep --line-buffered "^synth:\|^sta: \(cells\|[0-9]* data\|the worst\|[0-9]* units\|failing\)" || true; } | sed -u "s/^sta:/synth: $top/"
+    { grep --line-buffered "^synth:\|^sta: \(cells\|[0-9]* data\|the worst\|[0-9]* units\|failing\|registered\)" || true; } | sed -u "s/^sta:/synth: $top/"
   echo "synth: $top timed ${run/_/ and } in $((SECONDS - start)) s, peak $(peak sta_$run) GiB"
 done
 for run in $runs; do cat "$OUT/sta_$run.log"; done >"$OUT/sta.log"
 echo "synth: $top timing report in $OUT/sta.log"
 if grep -q "Creating black box" "$OUT/sta.log"; then
   echo "synth: $top FAILED, OpenSTA made black boxes of unknown modules, see $OUT/sta.log"
+  exit 1
+fi
+
+# Fail a linked top whose registered inputs break the rule in ud.sdc or were not checked
+if [ "${REPAIR:-1}" = link ] && ! grep -q "^sta: registered inputs passed" "$OUT/sta.log"; then
+  echo "synth: $top FAILED, registered inputs not driven straight from flops or not checked, see $OUT/sta.log"
   exit 1
 fi
 

@@ -23,6 +23,39 @@ set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock clk -max $input_max $data_inputs
 set_input_delay -clock clk -min $input_min $data_inputs
 
+# An input that a flop of the sending unit drives with no logic between takes
+# that flop's clock-to-output and a wire allowance as its maximum input delay,
+# because nothing but the wire can be added to it in the whole top. Inverters and
+# buffers count as part of the flop, since the reset flops of the library have
+# only an inverted output. The whole-top run fails unless every such pin is
+# driven by exactly one flop of the sending unit in this way, or by a constant,
+# and arrives within the clock-to-output. The minimum delay is left as it is.
+set registered_clk_to_output 150
+set registered_wire 100
+set registered_max [expr {$registered_clk_to_output + $registered_wire}]
+
+# Receiving unit, its inputs, sending unit and the RTL flops that drive them
+set registered_links {
+  {ud_sched {ing_i} ud_ingress {ing_q lane_valid_q frame_valid_q}}
+  {ud_sched {tenant_cfg_i} ud_regs
+    {enable_q fault_q part_q model_valid_q model_slot_q weight_q out_weight_q
+     bucket_rate_q bucket_depth_q}}
+  {ud_sched {desc_i} ud_regs {desc_q}}
+}
+
+set registered_inputs {}
+foreach link $registered_links {
+  lassign $link unit inputs
+  if {$unit eq [current_design]} {
+    foreach input $inputs {
+      lappend registered_inputs {*}[get_ports $input]
+    }
+  }
+}
+if {[llength $registered_inputs] > 0} {
+  set_input_delay -clock clk -max $registered_max $registered_inputs
+}
+
 # Constrain outputs
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
