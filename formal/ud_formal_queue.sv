@@ -17,67 +17,68 @@ module ud_formal_queue
     input logic      [1:0]                watch_i
 );
 
-  localparam int unsigned DropW = $clog2(QueueDepth + 3);
   localparam int unsigned LiveW = QueueW + 4;
   localparam int unsigned Window = 4;
   localparam int unsigned RankW = QueueW + 1;
 
-  logic                                rst_n;
-  logic                                started_q = 1'b0;
-  logic                                head_valid;
-  logic                                head_arrived;
-  logic                                head_slot;
-  logic     [      SeqW-1:0]           head_seq;
-  logic     [ FrameTagW-1:0]           head_frame_tag;
-  logic     [    MsgNoW-1:0]           head_msg_no;
-  ud_fvec_t                            rdata;
-  logic                                live;
-  logic     [           1:0]           slot_busy;
-  logic     [     DropW-1:0]           drop_overflow;
-  logic     [     DropW-1:0]           drop_truncated;
-  logic     [     DropW-1:0]           drop_void;
-  logic     [     DropW-1:0]           drop_fault;
+  logic                           rst_n;
+  logic                           started_q = 1'b0;
+  logic                           head_valid;
+  ud_drop_cause_e                 head_cause;
+  logic                           head_arrived;
+  logic                           head_slot;
+  logic           [     SeqW-1:0] head_seq;
+  logic           [FrameTagW-1:0] head_frame_tag;
+  logic           [   MsgNoW-1:0] head_msg_no;
+  ud_fvec_t                       rdata;
+  logic                           any;
+  logic                           live;
+  logic           [          1:0] slot_busy;
+  logic           [          1:0] drop_overflow;
 
   // Messages as the parser numbers them
-  logic     [      SeqW-1:0]           next_seq_q;
-  logic     [      SeqW-1:0]           next_seq;
-  logic     [    Window-1:0]           open_q;
-  logic     [           1:0]           start;
-  logic     [           1:0]           done;
+  logic           [     SeqW-1:0] next_seq_q;
+  logic           [     SeqW-1:0] next_seq;
+  logic           [   Window-1:0] open_q;
+  logic           [          1:0] start;
+  logic           [          1:0] done;
 
   // Entries reserved and gone
-  logic     [     LiveW-1:0]           live_q;
-  logic     [     LiveW-1:0]           dropped_now;
-  logic     [     LiveW-1:0]           live_now;
-  logic     [           1:0]           reserve_count;
+  logic           [    LiveW-1:0] live_q;
+  logic           [    LiveW-1:0] dropped_now;
+  logic           [    LiveW-1:0] live_now;
+  logic           [          1:0] reserve_count;
 
-  // Overflow of a queue with no other drops
-  logic                                clean_q;
-  logic                                clean;
-  logic     [     LiveW-1:0]           room;
-  logic     [     LiveW-1:0]           overflow;
-  logic     [     LiveW-1:0]           overflow_q;
+  // Overflow, the only way out besides a pop
+  logic           [    LiveW-1:0] room;
+  logic           [    LiveW-1:0] overflow;
+  logic           [    LiveW-1:0] overflow_q;
 
   // Watched pair, the first picked reservation and one picked after it
-  logic     [           1:0]           watch;
-  logic     [           1:0]           pick_older;
-  logic     [           1:0]           pick_younger;
-  logic                                older_live_q;
-  logic     [    QueueW-1:0]           older_index_q;
-  logic     [      SeqW-1:0]           older_seq_q;
-  logic     [     RankW-1:0]           newer_q;
-  logic                                younger_live_q;
-  logic     [    QueueW-1:0]           younger_index_q;
-  logic     [      SeqW-1:0]           younger_seq_q;
-  logic                                older_left;
-  logic                                younger_left;
-  logic     [     RankW-1:0]           older_rank;
-  logic     [     RankW-1:0]           younger_rank;
+  logic           [          1:0] watch;
+  logic           [          1:0] pick_older;
+  logic           [          1:0] pick_younger;
+  logic                           older_live_q;
+  logic           [   QueueW-1:0] older_index_q;
+  logic           [     SeqW-1:0] older_seq_q;
+  logic           [    RankW-1:0] newer_q;
+  logic                           younger_live_q;
+  logic           [   QueueW-1:0] younger_index_q;
+  logic           [     SeqW-1:0] younger_seq_q;
+  logic                           older_left;
+  logic                           younger_left;
+  logic           [    RankW-1:0] older_rank;
+  logic           [    RankW-1:0] younger_rank;
+
+  // Head entry marked dropped
+  logic                           head_seen_dropped;
+
+  assign head_seen_dropped = |(u_dut.head_onehot_q & u_dut.dropped_q);
 
   // Entries by place and age
-  logic     [QueueDepth-1:0][QueueW:0] rank;
-  logic     [QueueDepth-1:0][SeqW-1:0] entry_age;
-  logic     [QueueDepth-1:0]           arriving;
+  logic [QueueDepth-1:0][QueueW:0] rank;
+  logic [QueueDepth-1:0][SeqW-1:0] entry_age;
+  logic [QueueDepth-1:0]           arriving;
 
   for (genvar e = 0; e < QueueDepth; e++) begin : g_entry
     assign rank[e] = (QueueW + 1)'(QueueW'(QueueW'(e) - u_dut.head_q));
@@ -106,18 +107,17 @@ module ud_formal_queue
       .flush_i         (flush_i),
       .pop_i           (pop_i),
       .head_valid_o    (head_valid),
+      .head_cause_o    (head_cause),
       .head_arrived_o  (head_arrived),
       .head_slot_o     (head_slot),
       .head_seq_o      (head_seq),
       .head_frame_tag_o(head_frame_tag),
       .head_msg_no_o   (head_msg_no),
       .rdata_o         (rdata),
+      .any_o           (any),
       .live_o          (live),
       .slot_busy_o     (slot_busy),
-      .drop_overflow_o (drop_overflow),
-      .drop_truncated_o(drop_truncated),
-      .drop_void_o     (drop_void),
-      .drop_fault_o    (drop_fault)
+      .overflow_o      (drop_overflow)
   );
 
   ud_formal_lanes #(
@@ -135,15 +135,10 @@ module ud_formal_queue
       .open_started_o()
   );
 
-  // Count what is reserved, popped and dropped
+  // Count what is reserved, popped and pushed out. A dropped entry stays until it is popped.
   assign reserve_count = 2'(reserve_i[0]) + 2'(reserve_i[1]);
-  assign dropped_now = LiveW'(drop_overflow) + LiveW'(drop_truncated) + LiveW'(drop_void)
-      + LiveW'(drop_fault);
+  assign dropped_now = LiveW'(drop_overflow);
   assign live_now = live_q - dropped_now;
-
-  // Only overflow drops while no frame closes bad, no message misses a field and no fault flushes
-  assign clean = clean_q && !flush_i && !(frame_i.valid && frame_i.bad)
-      && !(done[0] && lane_i[0].absent != '0) && !(done[1] && lane_i[1].absent != '0);
   assign room = live_now - LiveW'(pop_i) + LiveW'(reserve_count);
   assign overflow = (room > LiveW'(QueueDepth)) ? room - LiveW'(QueueDepth) : '0;
 
@@ -174,12 +169,10 @@ module ud_formal_queue
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
       live_q     <= '0;
-      clean_q    <= 1'b1;
       overflow_q <= '0;
     end else begin
       live_q     <= live_now - LiveW'(pop_i) + LiveW'(reserve_count);
-      clean_q    <= clean;
-      overflow_q <= clean ? overflow : '0;
+      overflow_q <= overflow;
     end
   end
 
@@ -213,18 +206,20 @@ module ud_formal_queue
 
   always_comb begin
     if (rst_n) begin
-      // Tenant contract: reserve at a start, pop a live head, neither while flushing
+      // Tenant contract: reserve at a start, pop a valid head
       for (int l = 0; l < 2; l++) begin
-        assume (!reserve_i[l] || (start[l] && !flush_i));
+        assume (!reserve_i[l] || start[l]);
       end
-      assume (!pop_i || (head_valid && !flush_i));
+      assume (!pop_i || head_valid);
 
-      // Every reserved entry leaves once, as a pop or as one counted drop
-      p_live : assert (live == (live_now != '0));
+      // Every reserved entry leaves once, as a pop or as one overflow drop, and a dropped entry
+      // keeps a cause
+      p_live : assert (any == (live_now != '0));
       p_live_bound : assert (live_q >= dropped_now && live_now <= LiveW'(QueueDepth));
+      p_head_cause : assert (!head_valid || (head_cause != DropNone) == (head_seen_dropped));
 
       // A full queue drops as many entries as overflow
-      p_overflow_count : assert (!clean_q || LiveW'(drop_overflow) == overflow_q);
+      p_overflow_count : assert (LiveW'(drop_overflow) == overflow_q);
 
       // Entries leave in the order they were reserved, and a pop shows the head's own message
       if (Order) begin
@@ -255,15 +250,14 @@ module ud_formal_queue
       end
 
       // Inductive strengthening: occupancy, ring order and the harness counts agree
-      p_count : assert (int'(live_now) == $countones(u_dut.valid_q & ~u_dut.dropped_q));
-      p_clean :
-      assert (!clean_q || (u_dut.dropped_q == '0 && dropped_now == LiveW'(drop_overflow)));
+      p_count : assert (int'(live_now) == $countones(u_dut.valid_q));
       p_head : assert (u_dut.head_onehot_q == (QueueDepth'(1) << u_dut.head_q));
       p_tail :
       assert (u_dut.tail_q == u_dut.head_q + QueueW'(u_dut.count_q)
           && u_dut.count_q <= (QueueW + 1)'(QueueDepth));
       for (int e = 0; e < QueueDepth; e++) begin
         assert (u_dut.valid_q[e] == (rank[e] < u_dut.count_q));
+        assert (!(u_dut.valid_q[e] && u_dut.dropped_q[e]) || u_dut.cause_q[e] != DropNone);
 
         // Only the two newest entries can still be arriving, each an open message
         assert (!arriving[e] || (entry_age[e] == SeqW'(1) && open_q[0])

@@ -63,7 +63,7 @@ module ud_formal_tenant
   logic      [NumContexts-1:0]                busy_q;
   ud_desc_t  [            1:0]                desc_q;
 
-  // Watched message, followed from its start until it is scored or dropped
+  // Watched message, followed from its start until it retires
   logic      [            1:0]                watch;
   logic                                       watch_lane;
   logic                                       watch_taken_q;
@@ -74,11 +74,13 @@ module ud_formal_tenant
   logic      [       SeqW-1:0]                watched_seq_q;
   logic                                       popped;
   logic                                       scored;
+  logic      [     TallyW-1:0]                ahead;
 
-  // Outcomes counted at the ports, and those owed ahead of the watched message
-  logic      [            3:0]                drop_pulse;
+  // Messages retired in the scheduler's order, and those owed ahead of the watched message. An
+  // admission retires its message and the overflow gap ahead of it.
   logic      [     TallyW-1:0]                subscribed_q;
   logic      [     TallyW-1:0]                outcomes_q;
+  logic      [     TallyW-1:0]                outcomes;
   logic      [     TallyW-1:0]                ahead_q;
 
   // Reset for the first cycle only
@@ -130,12 +132,10 @@ module ud_formal_tenant
       .score_valid_o   (score_valid),
       .score_tag_o     (score_tag),
       .backlogged_o    (),
+      .queued_o        (),
       .slot_busy_o     (),
       .subscribed_o    (),
-      .drop_overflow_o (drop_pulse[0]),
-      .drop_truncated_o(drop_pulse[1]),
-      .drop_void_o     (drop_pulse[2]),
-      .drop_fault_o    (drop_pulse[3]),
+      .drop_fault_o    (),
       .fault_o         (),
       .fault_addr_o    ()
   );
@@ -161,18 +161,23 @@ module ud_formal_tenant
   assign popped = u_dut.refill && (u_dut.u_queue.head_q == entry_q);
   assign scored = admit_i && (score_tag.ctx == ctx_q);
 
-  // Count subscribed starts, scored messages and drop pulses
+  // Count subscribed starts and retirements: admissions with their gaps and drops counted at once
+  assign ahead = subscribed_q + TallyW'(watch_lane && u_dut.wanted[0]);
+  assign outcomes = outcomes_q + TallyW'(watch_lane && u_dut.fault_now[0]);
+
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
       subscribed_q <= '0;
       outcomes_q   <= '0;
     end else begin
       subscribed_q <= subscribed_q + TallyW'(u_dut.wanted[0]) + TallyW'(u_dut.wanted[1]);
-      outcomes_q   <= outcomes_q + TallyW'(admit_i) + TallyW'($countones(drop_pulse));
+      outcomes_q <= outcomes_q + (admit_i ? TallyW'(1) + TallyW'(score_tag.gap) : '0)
+          + TallyW'(u_dut.fault_now[0]) + TallyW'(u_dut.fault_now[1]);
     end
   end
 
-  // Follow the watched message into the queue or a context until it is scored or dropped
+  // Follow the watched message into the queue and a context until it is admitted, pushed out of
+  // the queue or counted at once
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
       watch_taken_q <= 1'b0;
@@ -180,27 +185,25 @@ module ud_formal_tenant
     end else if (watch != '0) begin
       watch_taken_q <= 1'b1;
       watched_seq_q <= lane_i[watch_lane].seq;
-      ahead_q       <= subscribed_q + TallyW'(watch_lane && u_dut.wanted[0]);
+      ahead_q       <= ahead;
       if (u_dut.bind_lane[watch_lane]) begin
         queued_q  <= 1'b0;
         ctx_q     <= u_dut.free_ctx;
-        waiting_q <= !u_dut.drop_d[u_dut.free_ctx];
+        waiting_q <= 1'b1;
       end else begin
-        queued_q <= 1'b1;
-        entry_q <= u_dut.u_queue.reserve_index[watch_lane];
-        waiting_q <= u_dut.reserve[watch_lane]
-            && !u_dut.u_queue.dropped_d[u_dut.u_queue.reserve_index[watch_lane]];
+        queued_q  <= 1'b1;
+        entry_q   <= u_dut.u_queue.reserve_index[watch_lane];
+        waiting_q <= u_dut.reserve[watch_lane];
       end
     end else if (waiting_q && queued_q) begin
       if (popped) begin
-        queued_q  <= 1'b0;
-        ctx_q     <= u_dut.free_ctx;
-        waiting_q <= !u_dut.drop_d[u_dut.free_ctx];
-      end else if (u_dut.u_queue.popped[entry_q] || u_dut.u_queue.dropped_d[entry_q]) begin
+        queued_q <= 1'b0;
+        ctx_q    <= u_dut.free_ctx;
+      end else if (u_dut.u_queue.popped[entry_q]) begin
         waiting_q <= 1'b0;
       end
     end else if (waiting_q) begin
-      if (scored || u_dut.drop_d[ctx_q]) begin
+      if (scored) begin
         waiting_q <= 1'b0;
       end
     end
@@ -222,12 +225,12 @@ module ud_formal_tenant
         admitted_any_q           <= 1'b1;
         admitted_seq_q           <= score_tag.seq;
       end
-      busy_q <= u_dut.busy_q;
+      busy_q <= u_dut.busy;
     end
-    seq_q       <= u_dut.seq_q;
-    frame_tag_q <= u_dut.frame_tag_q;
-    msg_no_q    <= u_dut.msg_no_q;
-    slot_q      <= u_dut.slot_q;
+    seq_q       <= u_dut.seq;
+    frame_tag_q <= u_dut.frame_tag;
+    msg_no_q    <= u_dut.msg_no;
+    slot_q      <= u_dut.slot;
     desc_q      <= desc_i;
   end
 
@@ -238,7 +241,7 @@ module ud_formal_tenant
         assume (!done[l] || (lane_i[l].absent & lane_i[l].vec.landed) == '0);
         for (int k = 0; k < NumContexts; k++) begin
           assume (!(done[l] && u_dut.bypass_hit[l][k])
-              || (lane_i[l].absent & u_dut.vec_q[k].landed) == '0);
+              || (lane_i[l].absent & u_dut.vec[k].landed) == '0);
         end
       end
 
@@ -250,38 +253,40 @@ module ud_formal_tenant
         assume (!granted_i[b] || ready[b]);
         assume (!granted_prefix_i[b] || prefix_ready[b]);
         assume (!(granted_i[b] && granted_prefix_i[b]));
-        assume (!issued_i[b] || u_dut.busy_q[issued_ctx_i[b]]);
+        assume (!issued_i[b] || u_dut.busy[issued_ctx_i[b]]);
       end
       for (int k = 0; k < NumContexts; k++) begin
-        assume (32'(u_dut.outstanding_q[k]) + 32'(u_dut.inc[k]) >= 32'(u_dut.dec[k]));
-        assume (32'(u_dut.deciding_q[k]) + 32'(u_dut.decide_inc[k]) >= 32'(u_dut.decide_dec[k]));
+        assume (32'(u_dut.u_context.outstanding_q[k]) + 32'(u_dut.u_context.inc[k])
+            >= 32'(u_dut.u_context.dec[k]));
+        assume (32'(u_dut.u_context.deciding_q[k]) + 32'(u_dut.u_context.decide_inc[k])
+            >= 32'(u_dut.u_context.decide_dec[k]));
       end
 
       // Output contract: admit on request, release only a context in scoring, return credit
       assume (!admit_i || score_valid);
       assume (!release_i || scoring_q[release_ctx_i]);
       assume (!(release_i && admit_i && score_tag.ctx == release_ctx_i));
-      assume (32'(u_dut.credit_q) + 32'(out_credit_i) <= OutDepth);
+      assume (32'(u_dut.u_retire.credit_q) + 32'(out_credit_i) <= OutDepth);
 
       // A context is bound only while free, and released only while busy
-      p_bind_free : assert (!alloc.valid || !u_dut.busy_q[alloc.ctx]);
-      p_release_busy : assert (!release_i || u_dut.busy_q[release_ctx_i]);
-      p_scoring_busy : assert ((scoring_q & ~u_dut.busy_q) == '0);
+      p_bind_free : assert (!alloc.valid || !u_dut.busy[alloc.ctx]);
+      p_release_busy : assert (!release_i || u_dut.busy[release_ctx_i]);
+      p_scoring_busy : assert ((scoring_q & ~u_dut.busy) == '0);
 
-      // Inductive strengthening: contexts in scoring are the admitted ones, never dropped, and
-      // the completion flags follow the landed fields
-      p_admitted : assert (scoring_q == u_dut.admitted_q);
-      p_admitted_kept : assert ((u_dut.admitted_q & (~u_dut.busy_q | u_dut.drop_q)) == '0);
+      // Inductive strengthening: contexts in scoring are the admitted ones, and the completion
+      // flags follow the landed fields
+      p_admitted : assert (scoring_q == u_dut.admitted);
+      p_admitted_kept : assert ((u_dut.admitted & ~u_dut.busy) == '0);
       for (int k = 0; k < NumContexts; k++) begin
-        assert (!u_dut.busy_q[k] || u_dut.complete_q[k]
-            == ((desc_i[u_dut.slot_q[k]].feature_mask & ~u_dut.vec_q[k].landed) == '0));
+        assert (!u_dut.busy[k] || u_dut.complete[k]
+            == ((desc_i[u_dut.slot[k]].feature_mask & ~u_dut.vec[k].landed) == '0));
       end
 
       // A busy context keeps its message
       for (int k = 0; k < NumContexts; k++) begin
-        assert (!(started_q && busy_q[k] && u_dut.busy_q[k])
-            || (u_dut.seq_q[k] == seq_q[k] && u_dut.frame_tag_q[k] == frame_tag_q[k]
-            && u_dut.msg_no_q[k] == msg_no_q[k] && u_dut.slot_q[k] == slot_q[k]));
+        assert (!(started_q && busy_q[k] && u_dut.busy[k])
+            || (u_dut.seq[k] == seq_q[k] && u_dut.frame_tag[k] == frame_tag_q[k]
+            && u_dut.msg_no[k] == msg_no_q[k] && u_dut.slot[k] == slot_q[k]));
       end
 
       // Messages reach scoring in the order they started
@@ -292,9 +297,14 @@ module ud_formal_tenant
             && next_seq_q - score_tag.seq < next_seq_q - admitted_seq_q));
       end
 
-      // A message reaches scoring only after every older message was scored or dropped
+      // A message retires, admitted as a record or token or counted at once, exactly when every
+      // older subscribed message has retired once, counting the overflow gap it carries
       if (Drops == 2) begin
-        p_counted_in_order : assert (!(waiting_q && !queued_q && scored) || outcomes_q == ahead_q);
+        p_counted_in_order :
+        assert (!(waiting_q && !queued_q && scored)
+            || outcomes_q + TallyW'(score_tag.gap) == ahead_q);
+        p_fault_in_order :
+        assert (!(watch != '0 && u_dut.fault_now[watch_lane]) || outcomes == ahead);
       end
 
       if (Drops != 0) begin
@@ -305,10 +315,10 @@ module ud_formal_tenant
         // The harness follows the watched message through the queue and the contexts
         p_watched_entry :
         assert (!(waiting_q && queued_q) || (u_dut.u_queue.valid_q[entry_q]
-            && !u_dut.u_queue.dropped_q[entry_q] && u_dut.u_queue.seq_q[entry_q] == watched_seq_q));
+            && u_dut.u_queue.seq_q[entry_q] == watched_seq_q));
         p_watched_context :
-        assert (!(waiting_q && !queued_q) || (u_dut.busy_q[ctx_q] && !u_dut.admitted_q[ctx_q]
-            && !u_dut.drop_q[ctx_q] && u_dut.seq_q[ctx_q] == watched_seq_q));
+        assert (!(waiting_q && !queued_q) || (u_dut.busy[ctx_q] && !u_dut.admitted[ctx_q]
+            && u_dut.seq[ctx_q] == watched_seq_q));
       end
     end
   end

@@ -5,6 +5,8 @@ rtl/sched/ud_sched_rows.sv
 rtl/sched/ud_sched_issue.sv
 rtl/sched/ud_sched_lanes.sv
 rtl/sched/ud_sched_queue.sv
+rtl/sched/ud_sched_context.sv
+rtl/sched/ud_sched_retire.sv
 rtl/sched/ud_sched_tenant.sv
 rtl/sched/ud_sched_admit.sv
 rtl/sched/ud_sched_bank.sv

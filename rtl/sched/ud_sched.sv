@@ -104,10 +104,7 @@ module ud_sched
   logic [NumTenants-1:0][15:0] tenant_fault_addr;
   logic [NumTenants-1:0] fault_ack;
   logic [NumTenants-1:0] subscribed;
-  logic [NumTenants-1:0] drop_overflow;
-  logic [NumTenants-1:0] drop_truncated;
   logic [NumTenants-1:0] drop_fault;
-  logic [NumTenants-1:0] drop_void;
   logic [NumTenants-1:0][RowEvtW-1:0] row_count_q, row_count_d;
   logic [NumTenants-1:0][CompareEvtW-1:0] compare_count_q, compare_count_d;
 
@@ -189,10 +186,7 @@ module ud_sched
         .queued_o        (queued[t]),
         .slot_busy_o     (slot_busy_o[t]),
         .subscribed_o    (subscribed[t]),
-        .drop_overflow_o (drop_overflow[t]),
-        .drop_truncated_o(drop_truncated[t]),
         .drop_fault_o    (drop_fault[t]),
-        .drop_void_o     (drop_void[t]),
         .fault_o         (tenant_fault[t]),
         .fault_addr_o    (tenant_fault_addr[t])
     );
@@ -317,7 +311,7 @@ module ud_sched
     end
   end
 
-  // Scoring admission, with priority for tenants that own a wheel slot in some bank
+  // Scoring admission, with priority for tenants inside their share that own a wheel slot
   always_comb begin
     reserved = '0;
     for (int b = 0; b < NumBanks; b++) begin
@@ -338,7 +332,7 @@ module ud_sched
       .valid_i     (score_valid),
       .tag_i       (score_tag),
       .trees_i     (score_trees),
-      .backlogged_i(backlogged_o),
+      .queued_i    (queued),
       .reserved_i  (reserved),
       .ready_i     (score_ready_i),
       .score_req_o (score_req_o),

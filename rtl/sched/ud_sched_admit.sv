@@ -8,9 +8,9 @@ module ud_sched_admit
     input  logic                                                    clk_i,
     input  logic                                                    rst_ni,
     input  logic       [NumTenants-1:0]                             valid_i,
-    input  ud_tag_t                                                 tag_i       [NumTenants],
+    input  ud_tag_t                                                 tag_i      [NumTenants],
     input  logic       [NumTenants-1:0][NumBanks-1:0][NumSlots-1:0] trees_i,
-    input  logic       [NumTenants-1:0]                             backlogged_i,
+    input  logic       [NumTenants-1:0]                             queued_i,
     input  logic       [NumTenants-1:0]                             reserved_i,
     input  logic                                                    ready_i,
     output score_req_t                                              score_req_o,
@@ -25,9 +25,10 @@ module ud_sched_admit
   logic [TenantW-1:0] pick_index;
   logic picked;
 
-  // Serve tenants inside a reserved share first. A tenant without wheel slots has no latency to
-  // protect, and putting it ahead would starve a backlogged tenant of the contexts it frees.
-  assign urgent = valid_i & ~backlogged_i & reserved_i;
+  // Serve tenants inside a reserved share first, which are those with nothing queued. A tenant
+  // without wheel slots has no latency to protect, and putting it ahead would starve a queued
+  // tenant of the contexts it frees. Tokens compete like records.
+  assign urgent = valid_i & ~queued_i & reserved_i;
   assign pool = (urgent != '0) ? urgent : valid_i;
 
   // Round robin from the tenant after the last one served
@@ -49,7 +50,7 @@ module ud_sched_admit
   always_comb begin
     score_req_o        = '0;
     score_req_o.valid  = picked;
-    score_req_o.urgent = (pick & ~backlogged_i) != '0;
+    score_req_o.urgent = (pick & ~queued_i) != '0;
     for (int t = 0; t < NumTenants; t++) begin
       score_req_o.tag   = score_req_o.tag | ({$bits(ud_tag_t) {pick[t]}} & tag_i[t]);
       score_req_o.trees = score_req_o.trees | ({$bits(trees_i[t]) {pick[t]}} & trees_i[t]);

@@ -3,32 +3,30 @@
 module ud_sched_queue
   import ud_pkg::*;
 #(
-    parameter int unsigned TagW  = 4,
-    parameter int unsigned DropW = $clog2(QueueDepth + 3)
+    parameter int unsigned TagW = 4
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  ud_msg_t   [          1:0]                lane_i,
-    input  ud_fvec_t  [          1:0]                lane_vec_i,
-    input  ud_frame_t                                frame_i,
-    input  logic      [          1:0]                reserve_i,
-    input  logic                                     slot_i,
-    input  logic      [          1:0][NumFields-1:0] features_i,
-    input  logic                                     flush_i,
-    input  logic                                     pop_i,
-    output logic                                     head_valid_o,
-    output logic                                     head_arrived_o,
-    output logic                                     head_slot_o,
-    output logic      [     SeqW-1:0]                head_seq_o,
-    output logic      [FrameTagW-1:0]                head_frame_tag_o,
-    output logic      [   MsgNoW-1:0]                head_msg_no_o,
-    output ud_fvec_t                                 rdata_o,
-    output logic                                     live_o,
-    output logic      [          1:0]                slot_busy_o,
-    output logic      [    DropW-1:0]                drop_overflow_o,
-    output logic      [    DropW-1:0]                drop_truncated_o,
-    output logic      [    DropW-1:0]                drop_void_o,
-    output logic      [    DropW-1:0]                drop_fault_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  ud_msg_t        [          1:0]                lane_i,
+    input  ud_fvec_t       [          1:0]                lane_vec_i,
+    input  ud_frame_t                                     frame_i,
+    input  logic           [          1:0]                reserve_i,
+    input  logic                                          slot_i,
+    input  logic           [          1:0][NumFields-1:0] features_i,
+    input  logic                                          flush_i,
+    input  logic                                          pop_i,
+    output logic                                          head_valid_o,
+    output ud_drop_cause_e                                head_cause_o,
+    output logic                                          head_arrived_o,
+    output logic                                          head_slot_o,
+    output logic           [     SeqW-1:0]                head_seq_o,
+    output logic           [FrameTagW-1:0]                head_frame_tag_o,
+    output logic           [   MsgNoW-1:0]                head_msg_no_o,
+    output ud_fvec_t                                      rdata_o,
+    output logic                                          any_o,
+    output logic                                          live_o,
+    output logic           [          1:0]                slot_busy_o,
+    output logic           [          1:0]                overflow_o
 );
 
   localparam int unsigned VecW = $bits(ud_fvec_t);
@@ -36,6 +34,7 @@ module ud_sched_queue
   // Entry state
   logic [QueueDepth-1:0] valid_q, valid_d;
   logic [QueueDepth-1:0] dropped_q, dropped_d;
+  ud_drop_cause_e cause_q[QueueDepth], cause_d[QueueDepth];
   logic [QueueDepth-1:0] arrived_q, arrived_d;
   logic [QueueDepth-1:0] slot_q, slot_d;
   logic [QueueDepth-1:0] lane_q, lane_d;
@@ -49,7 +48,6 @@ module ud_sched_queue
   logic [QueueW:0] count_q, count_d;
 
   // Per-cycle moves
-  logic                                  skip;
   logic                                  first_pop;
   logic [           1:0]                 reserve_count;
   logic                                  full;
@@ -74,10 +72,8 @@ module ud_sched_queue
   logic [QueueDepth-1:0]                 closed_dropped;
   logic [QueueDepth-1:0]                 voided;
   logic [QueueDepth-1:0]                 flushed;
-  logic [QueueDepth-1:0]                 overflow_drops_q;
-  logic [           1:0]                 truncated_drops_q;
-  logic [QueueDepth-1:0]                 void_drops_q;
-  logic [QueueDepth-1:0]                 fault_drops_q;
+  logic [QueueDepth-1:0]                 truncated;
+  logic [           1:0]                 overflow_q;
 
   // RAM ports
   logic [           1:0]                 write_q;
@@ -86,12 +82,12 @@ module ud_sched_queue
   logic [           1:0]                 ram_re;
   logic [           1:0][      VecW-1:0] ram_rdata;
   logic                                  read_lane_q;
+  logic [           1:0]                 head_cause;
 
   assign bad_frame = frame_i.valid && frame_i.bad;
 
-  // Pop a dropped head on its own, or the head being bound
-  assign skip = |(head_onehot_q & valid_q & dropped_q);
-  assign first_pop = skip || pop_i;
+  // A dropped entry keeps its place and leaves through a context like any other
+  assign first_pop = pop_i;
   assign reserve_count = 2'(reserve_i[0]) + 2'(reserve_i[1]);
 
   // Decode the overflow from flags of the registered count, because the pop and the reservations
@@ -198,13 +194,15 @@ module ud_sched_queue
   end
 
   always_comb begin
-    closed_dropped = reserved_dropped;
+    truncated = '0;
     for (int l = 0; l < 2; l++) begin
       if (lane_truncated[l]) begin
-        closed_dropped = closed_dropped | done_hit[l];
+        truncated = truncated | done_hit[l];
       end
     end
   end
+
+  assign closed_dropped = reserved_dropped | truncated;
 
   // Drop messages of a bad frame, then everything of a faulted tenant
   for (genvar e = 0; e < QueueDepth; e++) begin : g_void
@@ -214,26 +212,32 @@ module ud_sched_queue
 
   assign flushed = flush_i ? reserved_valid & ~closed_dropped & ~voided : '0;
 
-  // Register the drops of this cycle and count them in the next, to keep the counts off the entry
-  // logic
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      overflow_drops_q  <= '0;
-      truncated_drops_q <= '0;
-      void_drops_q      <= '0;
-      fault_drops_q     <= '0;
-    end else begin
-      overflow_drops_q  <= overflowed & ~dropped_q;
-      truncated_drops_q <= lane_truncated;
-      void_drops_q      <= voided;
-      fault_drops_q     <= flushed;
+  // Keep the first cause of every entry, truncation ahead of a void in the same cycle
+  always_comb begin
+    for (int e = 0; e < QueueDepth; e++) begin
+      if (reserved_dropped[e]) begin
+        cause_d[e] = cause_q[e];
+      end else if (truncated[e]) begin
+        cause_d[e] = DropTruncated;
+      end else if (voided[e]) begin
+        cause_d[e] = DropVoid;
+      end else begin
+        cause_d[e] = DropFault;
+      end
     end
   end
 
-  assign drop_overflow_o = DropW'($countones(overflow_drops_q));
-  assign drop_truncated_o = DropW'(truncated_drops_q[0]) + DropW'(truncated_drops_q[1]);
-  assign drop_void_o = DropW'($countones(void_drops_q));
-  assign drop_fault_o = DropW'($countones(fault_drops_q));
+  // Register the overflow count, so that the tenant's hold adds registers only. A marked entry
+  // pushed out counts as an overflow like any other.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overflow_q <= '0;
+    end else begin
+      overflow_q <= extra;
+    end
+  end
+
+  assign overflow_o = overflow_q;
 
   // Update the entry state and pointers
   assign valid_d = reserved_valid;
@@ -277,8 +281,9 @@ module ud_sched_queue
     read_addr_q <= head_d;
   end
 
-  // Message identity is qualified by the valid bits
+  // Message identity is qualified by the valid bits, and the cause by the dropped bits
   always_ff @(posedge clk_i) begin
+    cause_q     <= cause_d;
     slot_q      <= slot_d;
     lane_q      <= lane_d;
     seq_q       <= seq_d;
@@ -331,22 +336,26 @@ module ud_sched_queue
       || (write_q[1] && (write_index_q[1] == head_q));
 
   // Head and occupancy
-  assign head_valid_o = |(head_onehot_q & valid_q & ~dropped_q) && !head_writing;
+  assign head_valid_o = |(head_onehot_q & valid_q) && !head_writing;
   assign head_arrived_o = |(head_onehot_q & arrived_q);
   assign head_slot_o = |(head_onehot_q & slot_q);
 
   always_comb begin
+    head_cause       = '0;
     head_seq_o       = '0;
     head_frame_tag_o = '0;
     head_msg_no_o    = '0;
     for (int e = 0; e < QueueDepth; e++) begin
       if (head_onehot_q[e]) begin
+        head_cause       = head_cause | (dropped_q[e] ? 2'(cause_q[e]) : 2'b00);
         head_seq_o       = head_seq_o | seq_q[e];
         head_frame_tag_o = head_frame_tag_o | frame_tag_q[e];
         head_msg_no_o    = head_msg_no_o | msg_no_q[e];
       end
     end
   end
+  assign head_cause_o = ud_drop_cause_e'(head_cause);
+  assign any_o = |valid_q;
   assign live_o = |(valid_q & ~dropped_q);
   assign slot_busy_o[0] = |(valid_q & ~dropped_q & ~slot_q);
   assign slot_busy_o[1] = |(valid_q & ~dropped_q & slot_q);
@@ -375,9 +384,9 @@ module ud_sched_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> (read_addr_q == head_q))
   else $error("ud_sched_queue: RAM read address out of step with the head");
 
-  a_pop_live :
+  a_pop_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o)
-  else $error("ud_sched_queue: pop of an empty or dropped head");
+  else $error("ud_sched_queue: pop of an empty head");
 
   a_write_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
