@@ -83,6 +83,7 @@ module ud_sched_context
   logic [NumContexts-1:0][OutstW-1:0] decide_inc;
   logic [NumContexts-1:0][OutstW-1:0] decide_dec;
   ctx_mask_t deciding_now;
+  ctx_mask_t issuing_now;
   logic bad_frame;
   logic [1:0] lane_done;
 
@@ -104,8 +105,18 @@ module ud_sched_context
     end
   end
 
+  // Flag a pass being presented, because the count is the longer path to the token offer
+  always_comb begin
+    issuing_now = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (issued_i[b]) begin
+        issuing_now[issued_ctx_i[b]] = 1'b1;
+      end
+    end
+  end
+
   for (genvar k = 0; k < NumContexts; k++) begin : g_settled
-    assign settled_o[k] = (outstanding_q[k] == '0) && (inc[k] == '0);
+    assign settled_o[k] = (outstanding_q[k] == '0) && !issuing_now[k];
   end
 
   // Count only the passes that decide a row. A full pass behind a resolved prefix pass of its row
