@@ -156,8 +156,9 @@ tenant 15 overflow drops. The ``bubble_one_beat`` unit test, whose tenant
 owns no slots, shows the delay.
 
 A context that ends without finishing (dropped as truncated, void or
-faulted) stays allocated until its last granted row has merged, so a
-later message can never receive a stale merge.
+faulted) issues no further rows but stays allocated. It leaves as a token
+through scoring (see `Drops and retire order`_), once its last granted
+row has merged, so a later message can never receive a stale merge.
 
 Each bank's head row keeps a flag for its one prefix pass and a
 three-stage record of where that pass is in the pipeline. A prefix pass
@@ -172,7 +173,7 @@ unresolved. The row compares behind this are made in the grant cycle,
 between the winner's tenant, context and head row and those of the
 prefix passes at the stages they will have reached, and registered with the grant, so that the count of a pass being
 presented comes from registers. Each context keeps two counts. Passes in
-flight gate the freeing of a dropped context, so a late redundant merge
+flight gate the token of a dropped context, so a late redundant merge
 never reaches a reused context. Deciding passes gate scoring.
 
 The node RAM of a bank is free in every cycle in which its grant is not
@@ -208,8 +209,12 @@ A context has finished when every bank's row pointer has reached the
 model's row count, every deciding pass has merged and every field of the
 model's feature mask has landed. ``score_req_o`` is presented
 combinationally from the scheduler's registers in the cycle after the
-last merge. Only the oldest live context of a tenant is offered, and only
-while the tenant has output-queue credit, so records keep message order. The score unit
+last merge. Only the oldest unscored context of a tenant is offered,
+whether it holds a record or a token, and only while the tenant has
+output-queue credit, so records and tokens keep message order. The
+admission pick serves first the tenants that own wheel slots and whose
+queue holds no entry, and sets ``urgent`` for a tenant whose queue holds
+no entry. The score unit
 takes it at the end of a cycle with ``score_ready_o`` high. The request
 carries the tree set of the context's descriptor slot, looked up per tenant
 before the admission pick, and the pick selects the request by AND-OR, so
@@ -226,6 +231,81 @@ answer. Per-bank partial sums register each returned leaf. When a slot's
 last leaf has been summed, its eight partial sums go through a two-stage
 cross-bank adder with the base scores and saturation to ``sums_o``.
 Records of one tenant leave ``ud_score`` in admission order.
+
+Drops and retire order
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every subscribed message of a tenant retires once, at the head of that
+tenant's output queue in ``ud_egress``, and the drop counters step there.
+Records and tokens enter the output queue in tenant order, so you see a
+tenant's records and drop counts in message order. The scheduler counts
+no drop itself, except a fault drop that has nothing older to wait for.
+
+A message dropped upstream travels as a token, a scoring request with
+``tag.token`` set and ``tag.cause`` giving the drop. The scheduler keeps
+the first cause that applies to a message. Truncation and a bad frame
+close in the same cycle give truncated, and a fault marks only messages
+that have no cause yet. The table gives where each drop is decided.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Drop
+     - Decided
+     - Leaves as
+   * - Truncated
+     - At the message end, when a field of the model's feature mask is
+       absent
+     - Token from its context or queue entry
+   * - Void
+     - At a bad frame close, for a message with rows left
+     - Token. A message with every row issued stays a record with
+       ``void_msg`` set and is dropped at the output-queue head.
+   * - Fault
+     - While the tenant is faulted, for every message not yet admitted
+     - Token, or counted at once by the scheduler (below)
+   * - Overflow
+     - When a full queue pushes out its oldest entry
+     - Gap on the tag of the next message bound from the queue
+
+A dropped context keeps its place in the in-order offer. It is offered
+when it is the tenant's oldest unscored context, its passes in flight have
+merged and the tenant has an output credit, and it takes that credit like
+a record. ``ud_score`` reads no leaves for a token, ``ud_decide`` passes
+it on, and ``ud_egress`` releases its context when it writes the token
+into the output queue, as for a record.
+
+A queue entry dropped as truncated, void or faulted stays in the queue
+with its cause. It binds to a context in its turn, without its vector and
+with no rows to issue, and is offered as a token at once. An entry pushed
+out by an overflow counts as an overflow whether it was marked or not.
+
+Each tenant keeps a 32-bit overflow hold of entries pushed out since the
+last bind. The oldest entry is always the one pushed out, so those drops
+are older than every entry still queued and younger than every bound
+message. A bind copies the hold into the context as its gap and restarts
+the hold from the drops of its own cycle, which are younger than the
+bound entry. The gap rides on ``tag.gap`` of that message's record or
+token, and ``ud_egress`` adds it to ``DROP_OVERFLOW`` at the head, just
+ahead of the message's own outcome. The hold is non-zero only while the
+queue holds an entry, because a message binds straight from the lanes
+only while the queue is empty.
+
+The queue reports each cycle's overflow count from a register, a cycle
+late. The hold register therefore lags by that count, and a bind takes
+the sum of two registers, so no adder sits behind the bind select or the
+admission pick.
+
+A message that starts while its tenant is faulted is counted at once
+(``evt_o[t].drop_fault``) when the tenant has no busy context, an empty
+queue and every output credit back, because then nothing older can retire
+after it. Otherwise it is queued or bound already marked and leaves as a
+token.
+
+The tenant logic is split by job into ``ud_sched_tenant`` (lanes,
+binding, the queue and the issuing context), ``ud_sched_context`` (context
+state, causes and pass counts) and ``ud_sched_retire`` (in-order offer,
+overflow hold and output credit).
 
 Decide and egress
 ~~~~~~~~~~~~~~~~~

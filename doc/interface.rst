@@ -360,7 +360,8 @@ Evaluation and decisions
 A message of type *y* is subscribed by tenant *t* when, at the message's
 start, the tenant is enabled, has an active model, and that model's
 ``type_mask`` has bit *y* set. A subscribed message that starts while the
-tenant is faulted is dropped at once and counted in ``DROP_FAULT``. A commit that was accepted before
+tenant is faulted is dropped and counted in ``DROP_FAULT`` (see
+`Faults`_). A commit that was accepted before
 the start counts as done for this test (see `Commit`_). The message is then
 evaluated with that model, whatever commits follow.
 
@@ -384,11 +385,17 @@ set, the winning sum is at least ``fire_min_score`` (signed) and the margin
 is at least ``fire_min_margin``.
 
 Every subscribed message yields exactly one decision record or one counted
-drop. A tenant's records leave in the order of its messages' sequence
-numbers. Records of different tenants may interleave in any order. A drop
-is counted in the cycle the message is dropped, which can come before the
-record of an older message of the same tenant leaves, so the order
-between a tenant's drop counts and its records is free.
+drop, and it retires once, at the head of its tenant's output queue. A
+record retires when it is loaded into the output register. A dropped
+message retires when it reaches the head, without waiting for
+``dec_tready`` or the token bucket, and steps its drop counter in that
+cycle. A queue overflow drop is counted when the tenant's next message
+that was queued behind it retires, in the same cycle and ahead of that
+message's own outcome. A tenant's records and drop counts therefore
+follow the order of its messages' sequence numbers. When ``DECISIONS`` or
+a drop counter steps for a message, every older message of that tenant
+has been sent or counted. Records of different tenants may interleave in
+any order.
 
 Decision records
 ~~~~~~~~~~~~~~~~
@@ -493,7 +500,8 @@ other tenants do. A tenant that owns no slot of a bank counts as
 backlogged on that bank. A row is ready when every field of its feature
 mask has landed in the message of the tenant's issuing context.
 
-A tenant is backlogged while its feature-vector queue holds an entry, or
+A tenant is backlogged while its feature-vector queue holds an entry that
+is not dropped, or
 while two or more of its contexts hold messages that have fully arrived
 and still have rows to issue. Each tenant has four contexts and a 16-entry queue. A
 message that finds every context busy, or older messages waiting, is
@@ -502,7 +510,10 @@ queued. When the queue is full its oldest entry is dropped and counted in
 entry bound to a context leaves the queue before the cycle's new messages
 are counted, so a full queue that binds its oldest entry in the cycle in
 which a new message starts takes that message and drops nothing. An entry
-is never both bound and dropped.
+is never both bound and dropped for overflow. A queued message that is
+dropped as truncated, void or faulted keeps its entry until it binds in
+its turn, and can still be dropped for overflow, which then counts
+instead. The backlog counts only entries that are not dropped.
 
 Backlog timing
 ~~~~~~~~~~~~~~
@@ -895,7 +906,11 @@ later messages are dropped and counted in ``DROP_FAULT`` until the host
 clears ``FAULT``. Work in flight means every message of the tenant whose
 record has not yet entered its output queue, on either model, so which
 earlier messages still get their records depends on timing. Their sum
-with the drops always equals the subscribed count. The first fault's cause and address are latched:
+with the drops always equals the subscribed count. A message that starts
+while the tenant is faulted and has nothing older outstanding (no message
+bound or queued, and no record or drop waiting in its output queue) is
+counted by the scheduler without passing the output queue. Otherwise it
+retires in its turn like any other drop. The first fault's cause and address are latched:
 
 .. list-table::
    :header-rows: 1

@@ -503,8 +503,9 @@ The last column of the table names the simulation twin of each job.
    * - ``ud_formal_queue``
      - ``ud_sched_queue``, layout size (eight entries)
      - Every reserved entry leaves exactly once, as a pop or as one
-       counted drop. While nothing else is dropped, a full queue drops
-       exactly as many entries as overflow. The parser and tenant
+       overflow drop, and a full queue drops exactly as many entries as
+       overflow. An entry dropped as truncated, void or faulted stays
+       until it is popped and keeps its cause. The parser and tenant
        contracts are assumptions.
      - k-induction at depth 1 (bitwuzla), with the harness's live count
        tied to the entry bits and the arriving entries tied to the open
@@ -574,12 +575,15 @@ The last column of the table names the simulation twin of each job.
    * - ``ud_formal_tenant_drop_count``
      - ``ud_sched_tenant``, layout size, same harness (parameter
        ``Drops`` set to 2)
-     - When the watched message reaches scoring, the tenant has scored
-       or counted as dropped exactly the subscribed messages that
-       started before it (``p_counted_in_order``)
-     - Bounded proof from reset, depth 11 (abc bmc3). It fails at
-       step 4 and is listed as a known issue (see below).
-     - None, because the property does not hold
+     - When the watched message reaches scoring as a record or a token,
+       the admissions before it with their overflow gaps, and the fault
+       drops counted at once, retire exactly the subscribed messages that
+       started before it (``p_counted_in_order``). A watched message
+       counted at once has every older message retired
+       (``p_fault_in_order``).
+     - Bounded proof from reset, depth 11 (abc bmc3)
+     - ``ud_sched_tenant_sva`` (``a_retire_order``), over every admission
+       and every drop counted at once
 
 The rules of the bank arbiter and the partition check are also in the
 units' own assertions. The queue job elaborates only with the
@@ -594,16 +598,9 @@ orders sequence numbers by the sign of their 32-bit difference, because
 they wrap.
 
 The requirements ask for each message's decision or counted drop in
-per-tenant order. ``ud_formal_tenant_drop_count`` shows that the counts
-do not keep that order. Message 0 is voided by a bad frame close in the
-cycle after its start, while message 1 binds the second context. A
-dropped context is counted only when it is freed, after its granted rows
-have merged, so message 1 reaches scoring at step 4 before the void drop
-of message 0 is counted. The specification leaves the order between a
-tenant's drop counts and its records free, so this is listed as a known
-issue and has no simulation twin. What holds is the weaker order of
-``ud_formal_tenant_drops``, in which the drop is decided before any
-younger message is scored.
+per-tenant order. Drops retire at the head of the tenant's output queue,
+so the scheduler's part is the order in which it hands messages on,
+which ``ud_formal_tenant_drop_count`` proves to depth 11 from reset.
 
 Host row writes are proved by ``ud_formal_claim``. The job first failed
 with the bank losing 257 cycles, one more than the specification allows,

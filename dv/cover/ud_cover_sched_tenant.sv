@@ -13,13 +13,12 @@ module ud_cover_sched_tenant
     input logic      [NumContexts-1:0]                issue_done_q,
     input logic      [NumContexts-1:0]                drop_q,
     input logic      [NumContexts-1:0]                admitted_q,
-    input logic      [NumContexts-1:0]                loading_q,
-    input logic      [NumContexts-1:0]                complete_q,
-    input logic      [NumContexts-1:0]                decided,
-    input logic      [NumContexts-1:0]                score_sel,
+    input logic      [NumContexts-1:0]                record_ready,
+    input logic      [NumContexts-1:0]                token_ready,
     input logic      [NumContexts-1:0][FrameTagW-1:0] frame_tag_q,
     input logic                                       admit_i,
-    input logic                                       flush,
+    input ud_tag_t                                    score_tag_o,
+    input logic      [            1:0]                fault_now,
     input logic      [    CreditW-1:0]                credit_q
 );
 
@@ -36,8 +35,7 @@ module ud_cover_sched_tenant
   end
 
   // Scoring held by the output queue alone
-  assign held_back = (|(score_sel & issue_done_q & decided & ~loading_q & complete_q))
-      && (credit_q == '0) && !flush;
+  assign held_back = (|(record_ready | token_ready)) && (credit_q == '0);
 
   cp_backpressure :
   cover property (@(posedge clk_i) disable iff (checks_off) held_back);
@@ -51,8 +49,26 @@ module ud_cover_sched_tenant
       (closing & arrived_q & ~issue_done_q) != '0);
 
   cp_bad_frame_waiting :
+  cover property (@(posedge clk_i) disable iff (checks_off) (closing & issue_done_q) != '0);
+
+  // Tokens and gaps leaving for scoring, and drops counted at once
+  cp_token_truncated :
   cover property (@(posedge clk_i) disable iff (checks_off)
-      (closing & issue_done_q & ~(admit_i ? score_sel : '0)) != '0);
+      admit_i && score_tag_o.token && (score_tag_o.cause == DropTruncated));
+
+  cp_token_void :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      admit_i && score_tag_o.token && (score_tag_o.cause == DropVoid));
+
+  cp_token_fault :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      admit_i && score_tag_o.token && (score_tag_o.cause == DropFault));
+
+  cp_gap :
+  cover property (@(posedge clk_i) disable iff (checks_off) admit_i && (score_tag_o.gap != '0));
+
+  cp_fault_at_once :
+  cover property (@(posedge clk_i) disable iff (checks_off) fault_now != '0);
 
 endmodule
 
@@ -60,17 +76,16 @@ bind ud_sched_tenant ud_cover_sched_tenant u_cover (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .frame_i     (frame_i),
-    .busy_q      (busy_q),
-    .arrived_q   (arrived_q),
-    .issue_done_q(issue_done_q),
-    .drop_q      (drop_q),
-    .admitted_q  (admitted_q),
-    .loading_q   (loading_q),
-    .complete_q  (complete_q),
-    .decided     (decided),
-    .score_sel   (score_sel),
-    .frame_tag_q (frame_tag_q),
+    .busy_q      (busy),
+    .arrived_q   (arrived),
+    .issue_done_q(issue_done),
+    .drop_q      (dropped),
+    .admitted_q  (admitted),
+    .record_ready(u_retire.record_ready),
+    .token_ready (u_retire.token_ready),
+    .frame_tag_q (frame_tag),
     .admit_i     (admit_i),
-    .flush       (flush),
-    .credit_q    (credit_q)
+    .score_tag_o (score_tag_o),
+    .fault_now   (fault_now),
+    .credit_q    (u_retire.credit_q)
 );

@@ -2,26 +2,22 @@
 
 module ud_sched_queue_sva
   import ud_pkg::*;
-#(
-    parameter int unsigned DropW = $clog2(QueueDepth + 3)
-) (
-    input logic                                   clk_i,
-    input logic                                   rst_ni,
-    input ud_msg_t   [           1:0]             lane_i,
-    input ud_frame_t                              frame_i,
-    input logic      [           1:0]             reserve_i,
-    input logic                                   flush_i,
-    input logic                                   pop_i,
-    input logic      [      SeqW-1:0]             head_seq_o,
-    input logic                                   live_o,
-    input logic      [     DropW-1:0]             drop_overflow_o,
-    input logic      [     DropW-1:0]             drop_truncated_o,
-    input logic      [     DropW-1:0]             drop_void_o,
-    input logic      [     DropW-1:0]             drop_fault_o,
-    input logic      [QueueDepth-1:0]             valid_q,
-    input logic      [QueueDepth-1:0]             popped,
-    input logic      [QueueDepth-1:0]             overflowed,
-    input logic      [           1:0][QueueW-1:0] reserve_index
+(
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input logic           [           1:0]             reserve_i,
+    input logic                                        pop_i,
+    input logic           [      SeqW-1:0]             head_seq_o,
+    input logic                                        head_valid_o,
+    input ud_drop_cause_e                              head_cause_o,
+    input logic                                        any_o,
+    input logic           [           1:0]             overflow_o,
+    input logic           [QueueDepth-1:0]             head_onehot_q,
+    input logic           [QueueDepth-1:0]             dropped_q,
+    input logic           [QueueDepth-1:0]             valid_q,
+    input logic           [QueueDepth-1:0]             popped,
+    input logic           [QueueDepth-1:0]             overflowed,
+    input logic           [           1:0][QueueW-1:0] reserve_index
 );
 
   localparam int unsigned LiveW = QueueW + 4;
@@ -31,8 +27,6 @@ module ud_sched_queue_sva
   logic [     LiveW-1:0]           live_now;
   logic [     LiveW-1:0]           room;
   logic [     LiveW-1:0]           overflow;
-  logic                            clean;
-  logic                            clean_q;
   logic                            popped_any_q;
   logic [      SeqW-1:0]           last_pop_q;
 
@@ -43,27 +37,19 @@ module ud_sched_queue_sva
   logic                            newest_kept;
   logic                            newer_bound;
 
-  // Count what is reserved, popped and dropped
-  assign dropped_now = LiveW'(drop_overflow_o) + LiveW'(drop_truncated_o) + LiveW'(drop_void_o)
-      + LiveW'(drop_fault_o);
+  // Count what is reserved, popped and pushed out. A dropped entry stays until it is popped.
+  assign dropped_now = LiveW'(overflow_o);
   assign live_now = live_q - dropped_now;
-
-  // Only overflow drops while no frame closes bad, no message misses a field and no fault flushes
-  assign clean = clean_q && !flush_i && !(frame_i.valid && frame_i.bad)
-      && !(lane_i[0].valid && lane_i[0].done && (lane_i[0].absent != '0))
-      && !(lane_i[1].valid && lane_i[1].done && (lane_i[1].absent != '0));
   assign room = live_now - LiveW'(pop_i) + LiveW'(reserve_i[0]) + LiveW'(reserve_i[1]);
   assign overflow = (room > LiveW'(QueueDepth)) ? room - LiveW'(QueueDepth) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q       <= '0;
-      clean_q      <= 1'b1;
       popped_any_q <= 1'b0;
       last_pop_q   <= '0;
     end else begin
-      live_q  <= live_now - LiveW'(pop_i) + LiveW'(reserve_i[0]) + LiveW'(reserve_i[1]);
-      clean_q <= clean;
+      live_q <= live_now - LiveW'(pop_i) + LiveW'(reserve_i[0]) + LiveW'(reserve_i[1]);
       if (pop_i) begin
         popped_any_q <= 1'b1;
         last_pop_q   <= head_seq_o;
@@ -114,9 +100,14 @@ module ud_sched_queue_sva
   // verilator lint_off SYNCASYNCNET
   a_leaves_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ##1 (live_o == (live_now != '0)) && (live_q >= dropped_now)
+      ##1 (any_o == (live_now != '0)) && (live_q >= dropped_now)
       && (live_now <= LiveW'(QueueDepth)))
-  else $error("ud_sched_queue_sva: %0d live entries counted, live flag %0d", live_now, live_o);
+  else $error("ud_sched_queue_sva: %0d entries counted, queue flag %0d", live_now, any_o);
+
+  a_head_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_valid_o |-> (head_cause_o != DropNone) == (|(head_onehot_q & dropped_q)))
+  else $error("ud_sched_queue_sva: head cause %0d out of step with its mark", head_cause_o);
 
   a_pop_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i && popped_any_q |-> $signed(
@@ -125,11 +116,10 @@ module ud_sched_queue_sva
   else $error("ud_sched_queue_sva: pop of message %0d after message %0d", head_seq_o, last_pop_q);
 
   a_overflow_oldest :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      clean && (overflow != '0) |=> LiveW'(drop_overflow_o) == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> LiveW'(overflow_o) == $past(
       overflow
   ))
-  else $error("ud_sched_queue_sva: overflow dropped %0d entries", drop_overflow_o);
+  else $error("ud_sched_queue_sva: overflow dropped %0d entries", overflow_o);
 
   a_leave_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) leave_in_order)
@@ -142,24 +132,20 @@ module ud_sched_queue_sva
 
 endmodule
 
-bind ud_sched_queue ud_sched_queue_sva #(
-    .DropW(DropW)
-) u_sched_queue_sva (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .lane_i          (lane_i),
-    .frame_i         (frame_i),
-    .reserve_i       (reserve_i),
-    .flush_i         (flush_i),
-    .pop_i           (pop_i),
-    .head_seq_o      (head_seq_o),
-    .live_o          (live_o),
-    .drop_overflow_o (drop_overflow_o),
-    .drop_truncated_o(drop_truncated_o),
-    .drop_void_o     (drop_void_o),
-    .drop_fault_o    (drop_fault_o),
-    .valid_q         (valid_q),
-    .popped          (popped),
-    .overflowed      (overflowed),
-    .reserve_index   (reserve_index)
+bind ud_sched_queue ud_sched_queue_sva u_sched_queue_sva (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .reserve_i    (reserve_i),
+    .pop_i        (pop_i),
+    .head_seq_o   (head_seq_o),
+    .head_valid_o (head_valid_o),
+    .head_cause_o (head_cause_o),
+    .any_o        (any_o),
+    .overflow_o   (overflow_o),
+    .head_onehot_q(head_onehot_q),
+    .dropped_q    (dropped_q),
+    .valid_q      (valid_q),
+    .popped       (popped),
+    .overflowed   (overflowed),
+    .reserve_index(reserve_index)
 );

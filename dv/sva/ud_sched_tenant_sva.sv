@@ -5,27 +5,27 @@ module ud_sched_tenant_sva
 #(
     parameter int unsigned Tenant = 0
 ) (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input logic                                  alloc_valid_i,
-    input logic [       CtxW-1:0]                alloc_ctx_i,
-    input logic                                  admit_i,
-    input logic                                  release_i,
-    input logic [       CtxW-1:0]                release_ctx_i,
-    input logic [       CtxW-1:0]                score_ctx_i,
-    input logic [       SeqW-1:0]                score_seq_i,
-    input logic [NumContexts-1:0]                busy_q,
-    input logic [NumContexts-1:0]                slot_q,
-    input logic [NumContexts-1:0][     SeqW-1:0] seq_q,
-    input logic [NumContexts-1:0][FrameTagW-1:0] frame_tag_q,
-    input logic [NumContexts-1:0][   MsgNoW-1:0] msg_no_q,
-    input logic [NumContexts-1:0]                admitted_q,
-    input logic [NumContexts-1:0]                drop_q,
-    input logic [NumContexts-1:0]                drop_d,
-    input logic [ QueueDepth-1:0]                entry_valid_q,
-    input logic [ QueueDepth-1:0]                entry_dropped_q,
-    input logic [ QueueDepth-1:0]                entry_dropped_d,
-    input logic [ QueueDepth-1:0][     SeqW-1:0] entry_seq_q
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic                                     alloc_valid_i,
+    input logic    [       CtxW-1:0]                alloc_ctx_i,
+    input logic                                     admit_i,
+    input logic                                     release_i,
+    input logic    [       CtxW-1:0]                release_ctx_i,
+    input logic    [       CtxW-1:0]                score_ctx_i,
+    input logic    [       SeqW-1:0]                score_seq_i,
+    input logic    [     CountW-1:0]                score_gap_i,
+    input ud_msg_t [            1:0]                lane_i,
+    input logic    [            1:0]                wanted_i,
+    input logic    [            1:0]                fault_now_i,
+    input logic    [NumContexts-1:0]                busy_q,
+    input logic    [NumContexts-1:0]                slot_q,
+    input logic    [NumContexts-1:0][     SeqW-1:0] seq_q,
+    input logic    [NumContexts-1:0][FrameTagW-1:0] frame_tag_q,
+    input logic    [NumContexts-1:0][   MsgNoW-1:0] msg_no_q,
+    input logic    [NumContexts-1:0]                admitted_q,
+    input logic    [ QueueDepth-1:0]                entry_valid_q,
+    input logic    [ QueueDepth-1:0][     SeqW-1:0] entry_seq_q
 );
 
   logic [NumContexts-1:0] scoring_q;
@@ -33,6 +33,13 @@ module ud_sched_tenant_sva
   logic [       SeqW-1:0] admitted_seq_q;
   logic [       SeqW-1:0] seq_step;
   logic                   older_waiting;
+
+  // Subscribed messages not yet retired, oldest first
+  logic [       SeqW-1:0] pending_q      [$];
+  logic                   retire_ok;
+  int                     pending_count;
+  int                     gap_index;
+  logic [       SeqW-1:0] gap_seq;
 
   // Track the contexts in scoring and the last admission
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -55,21 +62,52 @@ module ud_sched_tenant_sva
   // Sequence numbers wrap, so order them by the sign of the difference
   assign seq_step = score_seq_i - admitted_seq_q;
 
-  // Find messages older than the one offered for scoring that are neither scored nor dropped
+  // Find messages older than the one offered for scoring that are still in a context or queued.
+  // A dropped message keeps its place and leaves as a token, so it counts as waiting too.
   always_comb begin
     older_waiting = 1'b0;
     for (int k = 0; k < NumContexts; k++) begin
-      if (busy_q[k] && !admitted_q[k] && !drop_q[k] && !drop_d[k] && $signed(
-              score_seq_i - seq_q[k]
-          ) > 0) begin
+      if (busy_q[k] && !admitted_q[k] && $signed(score_seq_i - seq_q[k]) > 0) begin
         older_waiting = 1'b1;
       end
     end
     for (int e = 0; e < QueueDepth; e++) begin
-      if (entry_valid_q[e] && !entry_dropped_q[e] && !entry_dropped_d[e] && $signed(
-              score_seq_i - entry_seq_q[e]
-          ) > 0) begin
+      if (entry_valid_q[e] && $signed(score_seq_i - entry_seq_q[e]) > 0) begin
         older_waiting = 1'b1;
+      end
+    end
+  end
+
+  // Check that an admission retires its gap of overflow drops and then its own message, and that
+  // a drop counted at once retires the oldest message
+  always_comb begin
+    pending_count = pending_q.size();
+    gap_index = int'(score_gap_i);
+    gap_seq = '0;
+    if (gap_index < pending_count) begin
+      gap_seq = pending_q[gap_index];
+    end
+    retire_ok = 1'b1;
+    if (admit_i) begin
+      retire_ok = (gap_index < pending_count) && (gap_seq == score_seq_i);
+    end else if (fault_now_i != '0) begin
+      retire_ok = pending_count == 0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q.delete();
+    end else begin
+      if (admit_i && retire_ok) begin
+        for (longint i = 0; i <= longint'(score_gap_i); i++) begin
+          void'(pending_q.pop_front());
+        end
+      end
+      for (int l = 0; l < 2; l++) begin
+        if (wanted_i[l] && !fault_now_i[l]) begin
+          pending_q.push_back(lane_i[l].seq);
+        end
       end
     end
   end
@@ -107,6 +145,16 @@ module ud_sched_tenant_sva
         score_seq_i
     );
 
+  a_retire_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_ok)
+  else
+    $error(
+        "ud_sched_tenant_sva %0d: retirement of message %0d with gap %0d out of order",
+        Tenant,
+        score_seq_i,
+        score_gap_i
+    );
+
   for (genvar k = 0; k < NumContexts; k++) begin : g_ctx
     a_identity :
     assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q[k] |=> !busy_q[k] || ($stable(
@@ -127,25 +175,25 @@ endmodule
 bind ud_sched_tenant ud_sched_tenant_sva #(
     .Tenant(Tenant)
 ) u_sched_tenant_sva (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .alloc_valid_i  (alloc_o.valid),
-    .alloc_ctx_i    (alloc_o.ctx),
-    .admit_i        (admit_i),
-    .release_i      (release_i),
-    .release_ctx_i  (release_ctx_i),
-    .score_ctx_i    (score_tag_o.ctx),
-    .score_seq_i    (score_tag_o.seq),
-    .busy_q         (busy_q),
-    .slot_q         (slot_q),
-    .seq_q          (seq_q),
-    .frame_tag_q    (frame_tag_q),
-    .msg_no_q       (msg_no_q),
-    .admitted_q     (admitted_q),
-    .drop_q         (drop_q),
-    .drop_d         (drop_d),
-    .entry_valid_q  (u_queue.valid_q),
-    .entry_dropped_q(u_queue.dropped_q),
-    .entry_dropped_d(u_queue.dropped_d),
-    .entry_seq_q    (u_queue.seq_q)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .alloc_valid_i(alloc_o.valid),
+    .alloc_ctx_i  (alloc_o.ctx),
+    .admit_i      (admit_i),
+    .release_i    (release_i),
+    .release_ctx_i(release_ctx_i),
+    .score_ctx_i  (score_tag_o.ctx),
+    .score_seq_i  (score_tag_o.seq),
+    .score_gap_i  (score_tag_o.gap),
+    .lane_i       (lane_i),
+    .wanted_i     (wanted),
+    .fault_now_i  (fault_now),
+    .busy_q       (busy),
+    .slot_q       (slot),
+    .seq_q        (seq),
+    .frame_tag_q  (frame_tag),
+    .msg_no_q     (msg_no),
+    .admitted_q   (admitted),
+    .entry_valid_q(u_queue.valid_q),
+    .entry_seq_q  (u_queue.seq_q)
 );

@@ -31,6 +31,7 @@ module tb_ud_sched;
   ud_release_t                          release_ctx;
   logic           [NumTenants-1:0]      out_credit;
   logic           [NumTenants-1:0]      backlogged;
+  logic           [NumTenants-1:0]      queued;
   logic           [NumTenants-1:0][1:0] slot_busy;
   ud_fault_t                            fault;
   ud_sched_evt_t                        evt          [NumTenants];
@@ -59,7 +60,7 @@ module tb_ud_sched;
       .release_i     (release_ctx),
       .out_credit_i  (out_credit),
       .backlogged_o  (backlogged),
-      .queued_o      (),
+      .queued_o      (queued),
       .slot_busy_o   (slot_busy),
       .fault_o       (fault),
       .evt_o         (evt)
@@ -97,6 +98,10 @@ module tb_ud_sched;
   longint last_settle[NumTenants];
   int inflight[NumTenants];
   int admitted_count[NumTenants];
+  int token_count[NumTenants];
+  int at_once_evt[NumTenants];
+  int fault_owed[NumTenants];
+  int unsigned retire_order[NumTenants][$];
   int scoring_slot[NumTenants][2];
   int sub_evt[NumTenants];
   int overflow_evt[NumTenants];
@@ -354,6 +359,10 @@ module tb_ud_sched;
       last_settle[t] = -1;
       inflight[t] = 0;
       admitted_count[t] = 0;
+      token_count[t] = 0;
+      at_once_evt[t] = 0;
+      fault_owed[t] = 0;
+      retire_order[t].delete();
       scoring_slot[t] = '{0, 0};
       sub_evt[t] = 0;
       overflow_evt[t] = 0;
@@ -441,9 +450,10 @@ module tb_ud_sched;
       bit s;
       s = tenant_cfg[t].model_slot;
       m.slot[t] = s;
-      m.sub[t] = tenant_cfg[t].enable && !tenant_cfg[t].faulted && tenant_cfg[t].model_valid
-          && desc[t][s].type_mask[m.mtype];
+      // A faulted tenant still subscribes, and drops the message
+      m.sub[t] = tenant_cfg[t].enable && tenant_cfg[t].model_valid && desc[t][s].type_mask[m.mtype];
       m.strict[t] = !(t == fault_tenant && recover_cycle < 0);
+      if (m.sub[t]) retire_order[t].push_back(m.seq);
       if (m.sub[t] && m.strict[t]) begin
         sub_model[t]++;
         if ((m.absent & desc[t][s].feature_mask) != '0) truncated_model[t]++;
@@ -669,7 +679,54 @@ module tb_ud_sched;
     compares_expected[t] += longint'(row_lanes[b][g.row]);
   endfunction
 
-  // Check a scoring admission
+  // Check that a drop counted at once by a faulted tenant retires the oldest message
+  function automatic bit fault_window(int t, msg_c m);
+    return t == fault_tenant && fault_cycle >= 0 && m.start_cycle >= fault_cycle
+        && (recover_cycle < 0 || m.start_cycle <= recover_cycle);
+  endfunction
+
+  function automatic void retire_at_once(int t);
+    msg_c m;
+    if (fault_owed[t] > 0) begin
+      fault_owed[t]--;
+      return;
+    end
+    if (retire_order[t].size() == 0) begin
+      fail($sformatf("tenant %0d: drop counted at once with no message left", t));
+      return;
+    end
+    m = msgs[retire_order[t].pop_front()];
+    check(fault_window(t, m), $sformatf(
+          "tenant %0d seq %0d counted as a fault drop at once outside the fault", t, m.seq));
+  endfunction
+
+  // Retire the messages ahead of an admission. The oldest of them can be drops counted at once
+  // whose pulses are still on their way, and the rest are the overflow gap.
+  function automatic void retire_ahead(int t, ud_tag_t tag);
+    int ahead;
+    int at_once;
+    ahead = 0;
+    while (ahead < retire_order[t].size() && retire_order[t][ahead] != tag.seq) ahead++;
+    if (ahead == retire_order[t].size()) begin
+      fail($sformatf("tenant %0d seq %0d admitted but not waiting to retire", t, tag.seq));
+      return;
+    end
+    at_once = ahead - int'(tag.gap);
+    check(at_once >= 0, $sformatf(
+          "tenant %0d seq %0d: gap %0d with %0d messages ahead", t, tag.seq, tag.gap, ahead));
+    for (int i = 0; i < ahead; i++) begin
+      msg_c o;
+      o = msgs[retire_order[t].pop_front()];
+      if (i < at_once) begin
+        check(fault_window(t, o), $sformatf(
+              "tenant %0d seq %0d skipped by seq %0d outside the fault", t, o.seq, tag.seq));
+        fault_owed[t]++;
+      end
+    end
+    void'(retire_order[t].pop_front());
+  endfunction
+
+  // Check a scoring admission, of a record or a token
   function automatic void check_admit();
     ud_tag_t tag;
     int t;
@@ -689,16 +746,8 @@ module tb_ud_sched;
     check(longint'(tag.seq) > last_admitted[t], $sformatf(
           "tenant %0d admitted seq %0d after %0d", t, tag.seq, last_admitted[t]));
     last_admitted[t] = longint'(tag.seq);
-    for (int b = 0; b < NumBanks; b++) begin
-      check(m.next_row[t][b] == int'(desc[t][m.slot[t]].rows[b].count), $sformatf(
-            "tenant %0d seq %0d admitted with bank %0d at row %0d of %0d",
-            t,
-            tag.seq,
-            b,
-            m.next_row[t][b],
-            desc[t][m.slot[t]].rows[b].count
-            ));
-    end
+    retire_ahead(t, tag);
+    overflow_evt[t] += int'(tag.gap);
     check(m.last_grant[t] < 0 || cycle >= m.last_grant[t] + 3, $sformatf(
           "tenant %0d seq %0d admitted before its last merge", t, tag.seq));
     if (ctx_seq[t][k] < 0) begin
@@ -711,23 +760,59 @@ module tb_ud_sched;
     check(
         tag.slot == m.slot[t] && int'(tag.frame_tag) == m.frame_tag && int'(tag.msg_no) == m.msg_no,
         $sformatf("tenant %0d seq %0d: wrong tag", t, tag.seq));
-    check((m.absent & desc[t][m.slot[t]].feature_mask) == '0, $sformatf(
-          "tenant %0d seq %0d admitted though a referenced field is absent", t, tag.seq));
-    if (m.bad_frame && m.close_cycle >= 0) begin
-      check(tag.void_msg, $sformatf(
-            "tenant %0d seq %0d of a bad frame admitted without void", t, tag.seq));
+    check(score_req.urgent == !queued[t], "urgent flag differs from the queue flag");
+
+    // A token carries the first cause that applies to its message
+    if (tag.token) begin
+      token_count[t]++;
+      case (tag.cause)
+        DropTruncated: begin
+          truncated_evt[t]++;
+          check((m.absent & desc[t][m.slot[t]].feature_mask) != '0, $sformatf(
+                "tenant %0d seq %0d dropped as truncated with every field", t, tag.seq));
+        end
+        DropVoid: begin
+          void_evt[t]++;
+          check(m.bad_frame && m.close_cycle >= 0, $sformatf(
+                "tenant %0d seq %0d dropped as void in a good frame", t, tag.seq));
+        end
+        DropFault: begin
+          fault_evt[t]++;
+          check(t == fault_tenant && fault_cycle >= 0, $sformatf(
+                "tenant %0d seq %0d dropped for a fault that was not reported", t, tag.seq));
+        end
+        default: fail($sformatf("tenant %0d seq %0d: token without a cause", t, tag.seq));
+      endcase
     end else begin
-      check(!tag.void_msg, $sformatf("tenant %0d seq %0d admitted void", t, tag.seq));
-    end
-    check(score_req.urgent == !backlogged[t], "urgent flag differs from backlogged");
-    if (t == fault_tenant && fault_cycle >= 0) begin
-      check(m.start_cycle > fault_cycle, $sformatf(
-            "tenant %0d seq %0d from before the fault admitted after it", t, tag.seq));
+      check(tag.cause == DropNone, $sformatf("tenant %0d seq %0d: record with a cause", t, tag.seq
+            ));
+      for (int b = 0; b < NumBanks; b++) begin
+        check(m.next_row[t][b] == int'(desc[t][m.slot[t]].rows[b].count), $sformatf(
+              "tenant %0d seq %0d admitted with bank %0d at row %0d of %0d",
+              t,
+              tag.seq,
+              b,
+              m.next_row[t][b],
+              desc[t][m.slot[t]].rows[b].count
+              ));
+      end
+      check((m.absent & desc[t][m.slot[t]].feature_mask) == '0, $sformatf(
+            "tenant %0d seq %0d admitted though a referenced field is absent", t, tag.seq));
+      if (m.bad_frame && m.close_cycle >= 0) begin
+        check(tag.void_msg, $sformatf(
+              "tenant %0d seq %0d of a bad frame admitted without void", t, tag.seq));
+      end else begin
+        check(!tag.void_msg, $sformatf("tenant %0d seq %0d admitted void", t, tag.seq));
+      end
+      if (t == fault_tenant && fault_cycle >= 0) begin
+        check(m.start_cycle > fault_cycle, $sformatf(
+              "tenant %0d seq %0d from before the fault admitted after it", t, tag.seq));
+      end
     end
 
     // Alone and idle at its start, a message is scored within its busiest bank's rows plus the
     // grant, merge and admission cycles after its last referenced field lands
-    if (tc.latency && m.start_cycle > last_settle[t] + 1) begin
+    if (tc.latency && !tag.token && m.start_cycle > last_settle[t] + 1) begin
       longint ready_cycle;
       int rows;
       ready_cycle = m.start_cycle;
@@ -807,10 +892,11 @@ module tb_ud_sched;
 
     for (int t = 0; t < NumTenants; t++) begin
       sub_evt[t] += int'(evt[t].subscribed);
-      overflow_evt[t] += int'(evt[t].drop_overflow);
-      truncated_evt[t] += int'(evt[t].drop_truncated);
-      fault_evt[t] += int'(evt[t].drop_fault);
-      void_evt[t] += int'(evt[t].drop_void);
+      if (evt[t].drop_fault) begin
+        fault_evt[t]++;
+        at_once_evt[t]++;
+        retire_at_once(t);
+      end
       rows_evt[t] += longint'(evt[t].row);
       compares_evt[t] += longint'(evt[t].compares);
       for (int s = 0; s < 2; s++) begin
@@ -830,10 +916,9 @@ module tb_ud_sched;
     slot_d1 = int'(edges % longint'(WheelSlots));
   endfunction
 
-  // Messages a tenant still has to account for
+  // Messages a tenant still has to account for. Tokens are admitted like records.
   function automatic int unsettled(int t);
-    return sub_evt[t] - admitted_count[t] - overflow_evt[t] - truncated_evt[t] - fault_evt[t]
-        - void_evt[t];
+    return sub_evt[t] - admitted_count[t] - overflow_evt[t] - at_once_evt[t];
   endfunction
 
   function automatic bit drained();
@@ -848,13 +933,19 @@ module tb_ud_sched;
     int subscribed;
     int dropped;
     for (int t = 0; t < NumTenants; t++) begin
-      dropped = overflow_evt[t] + truncated_evt[t] + fault_evt[t] + void_evt[t];
+      dropped = overflow_evt[t] + at_once_evt[t];
       check(unsettled(t) == 0, $sformatf(
-            "tenant %0d: %0d subscribed, %0d admitted, %0d dropped",
+            "tenant %0d: %0d subscribed, %0d admitted, %0d dropped outside scoring",
             t,
             sub_evt[t],
             admitted_count[t],
             dropped
+            ));
+      check(retire_order[t].size() == 0 && fault_owed[t] == 0, $sformatf(
+            "tenant %0d: %0d messages not retired, %0d drops owed",
+            t,
+            retire_order[t].size(),
+            fault_owed[t]
             ));
       if (t != fault_tenant) begin
         check(sub_evt[t] == sub_model[t], $sformatf(
@@ -886,6 +977,9 @@ module tb_ud_sched;
     end
     if (tc.fault) begin
       check(faults_seen == 1, $sformatf("%0d faults reported, 1 expected", faults_seen));
+    end
+    if (tc.fault_idle) begin
+      check(at_once_evt[fault_tenant] > 0, "no fault drop counted at once");
     end
     subscribed = 0;
     foreach (sub_evt[t]) subscribed += sub_evt[t];
@@ -950,10 +1044,12 @@ module tb_ud_sched;
 
     total = 0;
     for (int t = 0; t < tc.tenants; t++) begin
-      $display("  tenant %0d: %0d subscribed, %0d admitted, %s", t, sub_evt[t], admitted_count[t],
-               $sformatf("dropped %0d overflow %0d truncated %0d void %0d fault, %0d rows",
-                         overflow_evt[t], truncated_evt[t], void_evt[t], fault_evt[t],
-                         rows_evt[t]));
+      $display("  tenant %0d: %0d subscribed, %0d admitted, %0d as tokens, %s", t, sub_evt[t],
+               admitted_count[t], token_count[t],
+               $sformatf(
+                   "dropped %0d overflow %0d truncated %0d void %0d fault (%0d at once), %0d rows",
+                   overflow_evt[t], truncated_evt[t], void_evt[t], fault_evt[t], at_once_evt[t],
+                   rows_evt[t]));
     end
     if (tc.commit) $display("  %0d commits", commits_done);
     $display("  %0d beats with two starts, %0d with two ends, up to %0d records holding credit",
@@ -1016,6 +1112,7 @@ module tb_ud_sched;
     c.owner_claims = 1'b0;
     c.wheel = 1'b0;
     c.fault = 1'b0;
+    c.fault_idle = 1'b0;
     c.fault_latch = 3;
     c.commit = 1'b0;
     c.no_overflow = 1'b0;
@@ -1121,6 +1218,18 @@ module tb_ud_sched;
     c.frames = 60;
     c.type_pct = 100;
     c.ready_pct = 30;
+    list.push_back(c);
+
+    // Frames far apart leave the faulted tenant idle, so its new messages are counted at once
+    c = base_cfg("fault_idle", 123);
+    c.tenants = 4;
+    c.fault = 1'b1;
+    c.fault_idle = 1'b1;
+    c.frames = 40;
+    c.type_pct = 100;
+    c.max_payload = 120;
+    c.min_frame_gap = 40;
+    c.frame_gap = 80;
     list.push_back(c);
 
     // The register file latches the fault late, so the scheduler alone keeps the tenant stopped

@@ -59,6 +59,7 @@ package ud_sched_tb_pkg;
     bit owner_claims;
     bit wheel;
     bit fault;
+    bit fault_idle;
     int fault_latch;
     bit commit;
     bit no_overflow;
