@@ -580,10 +580,12 @@ The last column of the table names the simulation twin of each job.
        drops counted at once, retire exactly the subscribed messages that
        started before it (``p_counted_in_order``). A watched message
        counted at once has every older message retired
-       (``p_fault_in_order``).
+       (``p_fault_in_order``). The overflow hold is non-zero only while
+       the queue holds an entry (``p_hold_queued``).
      - Bounded proof from reset, depth 11 (abc bmc3)
      - ``ud_sched_tenant_sva`` (``a_retire_order``), over every admission
-       and every drop counted at once
+       and every drop counted at once, and ``a_hold_queued`` of
+       ``ud_sched_tenant``
 
 The rules of the bank arbiter and the partition check are also in the
 units' own assertions. The queue job elaborates only with the

@@ -305,6 +305,9 @@ module ud_formal_tenant
             || outcomes_q + TallyW'(score_tag.gap) == ahead_q);
         p_fault_in_order :
         assert (!(watch != '0 && u_dut.fault_now[watch_lane]) || outcomes == ahead);
+
+        // Overflow drops are held only while the queue holds an entry
+        p_hold_queued : assert (u_dut.hold == '0 || u_dut.q_any);
       end
 
       if (Drops != 0) begin
