@@ -512,8 +512,8 @@ are counted, so a full queue that binds its oldest entry in the cycle in
 which a new message starts takes that message and drops nothing. An entry
 is never both bound and dropped for overflow. A queued message that is
 dropped as truncated, void or faulted keeps its entry until it binds in
-its turn, and can still be dropped for overflow, which then counts
-instead. The backlog counts only entries that are not dropped.
+its turn. If an overflow pushes it out first, it is counted as an
+overflow drop.
 
 Backlog timing
 ~~~~~~~~~~~~~~
