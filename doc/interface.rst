@@ -360,7 +360,8 @@ Evaluation and decisions
 A message of type *y* is subscribed by tenant *t* when, at the message's
 start, the tenant is enabled, has an active model, and that model's
 ``type_mask`` has bit *y* set. A subscribed message that starts while the
-tenant is faulted is dropped at once and counted in ``DROP_FAULT``. A commit that was accepted before
+tenant is faulted is dropped and counted in ``DROP_FAULT`` (see
+`Faults`_). A commit that was accepted before
 the start counts as done for this test (see `Commit`_). The message is then
 evaluated with that model, whatever commits follow.
 
@@ -507,7 +508,8 @@ other tenants do. A tenant that owns no slot of a bank counts as
 backlogged on that bank. A row is ready when every field of its feature
 mask has landed in the message of the tenant's issuing context.
 
-A tenant is backlogged while its feature-vector queue holds an entry, or
+A tenant is backlogged while its feature-vector queue holds an entry that
+is not dropped, or
 while two or more of its contexts hold messages that have fully arrived
 and still have rows to issue. Each tenant has four contexts and a 16-entry queue. A
 message that finds every context busy, or older messages waiting, is
@@ -516,7 +518,10 @@ queued. When the queue is full its oldest entry is dropped and counted in
 entry bound to a context leaves the queue before the cycle's new messages
 are counted, so a full queue that binds its oldest entry in the cycle in
 which a new message starts takes that message and drops nothing. An entry
-is never both bound and dropped.
+is never both bound and dropped for overflow. A queued message that is
+dropped as truncated, void or faulted keeps its entry until it binds in
+its turn. If an overflow pushes it out first, it is counted as an
+overflow drop.
 
 Backlog timing
 ~~~~~~~~~~~~~~
@@ -930,7 +935,11 @@ later messages are dropped and counted in ``DROP_FAULT`` until the host
 clears ``FAULT``. Work in flight means every message of the tenant whose
 record has not yet entered its output queue, on either model, so which
 earlier messages still get their records depends on timing. Their sum
-with the drops always equals the subscribed count. The first fault's cause and address are latched:
+with the drops always equals the subscribed count. A message that starts
+while the tenant is faulted and has nothing older outstanding (no message
+bound or queued, and no record or drop waiting in its output queue) is
+counted by the scheduler without passing the output queue. Otherwise it
+retires in its turn like any other drop. The first fault's cause and address are latched:
 
 .. list-table::
    :header-rows: 1
