@@ -491,15 +491,18 @@ The last column of the table names the simulation twin of each job.
      - ``ud_score``, layout size (two banks of two leaf sub-banks, four
        scoring jobs)
      - A host leaf write loses at most 256 cycles to tenant reads once
-       the one-in-64 spacing allows it, and is taken within 319 cycles
+       the one-in-64 spacing allows it, and is taken within 316 cycles
        of its request. The claim comes after 254 lost cycles and frees
-       the sub-bank two cycles later. Every tenant has a queued entry
-       and no admission is urgent. The reads are otherwise free, so a
-       sub-bank requested in every cycle is included.
-     - k-induction at depth 4 (yices), with the wait counts tied to the
-       spacing counter and a claim tied to the sub-bank's next read as
-       strengthening invariants
-     - ``ud_score_leaf_sva``
+       the sub-bank two cycles later. Admissions, urgency, tokens and
+       leaf answers are free, and the only assumption is the load
+       port's idle cycle between two leaf writes. A token reads no leaf,
+       is done in the cycle after its admission, and reaches the
+       decide output register with its admitted tag, no fire and no
+       fault.
+     - k-induction at depth 8 (yices), with the wait counts tied to the
+       spacing and wait counters and each claim cycle tied to the
+       sub-bank's reads as strengthening invariants
+     - ``ud_score_leaf_sva`` and the units' own token assertions
    * - ``ud_formal_queue``
      - ``ud_sched_queue``, layout size (eight entries)
      - Every reserved entry leaves exactly once, as a pop or as one
@@ -620,14 +623,13 @@ assert the 256-cycle bound, because the bound holds only while every
 tenant is backlogged, which a bind file cannot see.
 
 Host leaf writes are proved by ``ud_formal_leaf``. The leaf side waits
-for an idle cycle of its sub-bank and claims a read of tenants with queued
-work only after the write has lost 254 cycles once its spacing allows it,
-so the write loses at most 256. The job fails on a copy that claims after
-255. ``ud_score_leaf_sva`` counts the lost cycles that are not reserved
-for a tenant inside its share and checks that no more than 256 are lost.
-It checks the 319-cycle bound only for a wait in which every tenant kept
-a queued entry and no job was urgent, because ``ud_score`` sees both
-conditions.
+for an idle cycle of its sub-bank and claims the next read of any tenant
+only after the write has lost 254 cycles once its spacing allows it, so
+the write loses at most 256. The job fails on a copy that claims after
+255 and on a copy whose claim spares urgent admissions.
+``ud_score_leaf_sva`` counts the cycles a write waits and loses, checks
+the 256-cycle and 316-cycle bounds in every traffic pattern, and checks
+the idle cycle between leaf writes that the proof assumes.
 
 Mutation testing
 ----------------
