@@ -552,13 +552,13 @@ The last column of the table names the simulation twin of each job.
        watched entry retires in its own turn, a token as one drop of its
        cause and a record as a decision with its own sequence number or
        as a void or fault drop, and the retirement counts the entry's
-       overflow gap. No gap is counted without a retirement, and once
-       the queue is empty the gaps counted equal the gaps written.
-     - Bounded proof from reset, depth 12 (bitwuzla)
+       overflow gap. No gap is counted without a retirement, and every
+       entry written has retired or is still queued.
+     - Bounded proof from reset, depth 16 (bitwuzla)
      - ``ud_egress_sva`` (``a_retire_written``, ``a_token_in_order``,
        ``a_record_in_order``, ``a_record_cause``, ``a_record_drop``,
-       ``a_gap_once``, ``a_gaps_counted``, ``a_one_retire`` and
-       ``a_none_lost``), over every entry
+       ``a_gap_once``, ``a_one_retire`` and ``a_none_lost``), over every
+       entry
    * - ``ud_formal_tenant``
      - ``ud_sched_tenant``, layout size (two contexts, eight-entry queue)
      - A context is bound only while it is free. A context in scoring
@@ -627,6 +627,16 @@ tenant's drop counts and its records free, so this is listed as a known
 issue and has no simulation twin. What holds is the weaker order of
 ``ud_formal_tenant_drops``, in which the drop is decided before any
 younger message is scored.
+
+The output retirement proof ``ud_formal_egress_token`` fails on a copy of
+``ud_egress`` that counts the gap only for records it sends, and on one
+that refills the queue head from the write pointer. An earlier form of
+the job also compared the overflow gaps summed over every write with
+those counted once the queue is empty. That sum made each step of the
+bounded run several times slower, and the run was still on step 10
+after 20 minutes, so the job checks the gap of each retirement instead,
+which implies the sum within the bound. ``ud_egress_sva`` keeps the
+summed check (``a_gaps_counted``) in simulation.
 
 Host row writes are proved by ``ud_formal_claim``. The job first failed
 with the bank losing 257 cycles, one more than the specification allows,
