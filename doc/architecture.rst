@@ -307,16 +307,21 @@ Without a claim the record is presented in cycle 23, one cycle inside the
 prefix pass finishes one cycle earlier than its full pass would.
 
 A forced row claim stops the wheel of one bank for one cycle, so a
-message whose rows are being granted there gets its remaining grants,
-and its record, one cycle later. It loses nothing in the other banks,
-because the record waits only for the last bank. Forced claims of the
-whole block are at least 256 cycles apart, because the load port holds
-one table write at a time and every claim follows a wait of 255 lost
-cycles of its own write. A message takes far fewer cycles than that, so
-it meets at most one claim, and its latency stays within the target and
-at most one cycle above its worst case alone. A message that arrives
-after a claim finds the wheel at another phase, which is a case of the
-tenant running alone.
+message whose rows are waiting for or being granted in that bank gets
+its remaining grants there, and its record, one cycle later. The other
+banks are not affected. Forced claims of the whole block are at least
+256 cycles apart, because the load port holds one table write at a time
+and every claim follows a wait of 255 lost cycles of its own write. A
+message takes far fewer cycles than that, so it meets at most one claim,
+and its latency stays within the target and at most one cycle above the
+tenant's worst case alone. A message that arrives after a claim finds
+the bank's wheel at another phase. Its latency is then that of the
+tenant alone at that phase, which can differ from a run alone at the
+original phase by more than one cycle either way. In
+``review_claim_isolation`` one record came 3 cycles later than its
+counterpart alone, while the worst case rose from 21 to 22 cycles, and
+``isolation_seven``, with a table load beside seven saturating tenants,
+measured 24 cycles against 23 alone.
 
 This needs one condition beyond the usual fit. The cycle that a claim
 moves must have been made up before the next claim of the block, so in

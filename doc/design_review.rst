@@ -558,10 +558,11 @@ fix column below was then checked against the RTL.
        The claim is a one-cycle pulse. The arbiter grants nothing in the
        claimed cycle and its wheel and deficit counters stand still for
        it, so the owner of this case has each of its slots one cycle
-       later and loses none. A tenant that fits its share loses at most
-       one cycle a message, and the fit rule now asks that it leave one
-       of its slots in each bank unused in every 256 cycles, so that the
-       moved cycle is made up before the next claim. The row commit is
+       later and loses none. A claim adds at most one cycle to the worst
+       case of a tenant that fits its share, and the fit rule now asks
+       that the tenant leave one of its slots in each bank unused in every
+       256 cycles, so that the moved cycle is made up before the next
+       claim. The row commit is
        answered at most 320 cycles after its W beat. ``ud_formal_claim``
        proves the bound on ``ud_sched_bank``, the grant register and
        ``ud_cmp_bank`` together, with every tenant input free, by

@@ -631,8 +631,10 @@ tenant would have had it. The bank grants nothing in the claimed cycle,
 and its wheel and its deficit counters stand still for that cycle, so
 every tenant's slots in the bank move one cycle later and no reserved
 slot is lost. The write lands in the claimed cycle. The bound below
-therefore holds whatever the tenants do. A tenant that fits its share
-loses at most one cycle of latency per message to a claim.
+therefore holds whatever the tenants do. A claim adds at most one cycle
+to the worst-case latency of a tenant that fits its share. A single
+record can differ by more against a run without claims, because the
+tenant's slots have moved against the feed.
 
 The table gives the cycles from the handshake of the W beat that
 completes a write, which is cycle 0, to the first cycle in which

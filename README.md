@@ -98,12 +98,12 @@ test that `make test` runs on seed 1.
 | Latency, 32-tree model, eight rows in one bank waiting on the last beat | 24 cycles | 23 cycles (640 records) | `latency` |
 | Latency, 32-tree model, one-beat messages 8 or 9 cycles apart | 24 cycles | 23 cycles (648 records) | `review_load_window` |
 | Latency, eight tenants at their share, line rate, a bad frame and two table loads | 24 cycles, records match the model | 22 cycles, 4,562 records matched, no drops | `release_share` |
-| Isolation, alone and beside seven saturating tenants and a table load | alone + 2, records identical | 23 and 23 cycles, 716 records identical | `isolation_seven` |
+| Isolation, alone and beside seven saturating tenants and a table load | alone + 2, records identical | 23 and 24 cycles, 716 records identical | `isolation_seven` |
 | Isolation, alone and beside six saturating tenants, a bursting tenant and a table load | alone + 2, records identical | 23 and 24 cycles, 635 records identical | `isolation_load` |
 | Isolation with the saturating tenants' frames closing bad (644 cancels) | alone + 2, records identical | 23, 23 and 23 cycles | `dr7_isolation_bad_frame` |
 | Isolation beside forced host row writes under saturation | alone + 2, records identical | 22 and 22 cycles, 280 records identical, row writes answered 258 cycles after their W beat | `host_claim_rows` |
 | Isolation beside forced host leaf writes to a sub-bank read in every cycle | alone + 2, records identical | 22 and 22 cycles, 280 records identical, leaf writes answered 258 to 308 cycles after their W beat | `host_claim_leaves` |
-| Isolation of a tenant briefly backlogged by two arrived contexts, beside forced row writes at 12 of 16 phases (R4-1) | alone + 2, records identical | 21, 21 and 21 cycles, 768 records identical | `review_claim_isolation` |
+| Isolation of a tenant briefly backlogged by two arrived contexts, beside forced row writes at 16 of 16 phases (R4-1) | alone + 2, records identical | 21, 21 and 22 cycles, 768 records identical | `review_claim_isolation` |
 | Throughput, one tenant with 64 full rows, back-to-back 64-byte messages | zero drops | zero drops, 600 records | `throughput` |
 | Throughput, eight tenants with 256-node models | zero drops | zero drops, 9,600 records | `throughput_eight` |
 | Throughput, four tenants with 512-node models | zero drops | zero drops, 4,800 records | `throughput_four` |
@@ -360,20 +360,16 @@ probe or by reading the design. Every feature is built.
   write drops the prefetch.
 - Isolation: a tenant inside its share can count as backlogged for a few
   cycles while two of its contexts hold fully arrived messages with rows
-  left. Host row and leaf claims now leave such a tenant its cycles
-  (review rows R4-1 and R4-5), but the priority at leaf reads, the
-  cross-bank adder, decide and the output still follows the full backlog
-  flag, so such a tenant can lose its priority there in those cycles. No
-  test has shown a latency change from it.
-- Host writes: a row write waits for an idle cycle of its bank while the
-  bank's slot owners keep it busy without queuing (review row R5-6), and
-  the specification's 319-cycle bound holds only while every slot owner of
-  the bank has a queued entry. At the throughput target the gap between
-  frames gives idle cycles, so the wait ends within a frame, but this has
-  not been measured.
-- Host writes: the claim bounds count from a request that the
-  specification does not give in port terms (review row R5-7). The tests
-  count from the W beat to the B response.
+  left. Host leaf claims leave such a tenant its cycles (review row
+  R4-5), and a row claim only moves its slots by one cycle, but the
+  priority at leaf reads, the cross-bank adder, decide and the output
+  still follows the full backlog flag, so such a tenant can lose its
+  priority there in those cycles. No test has shown a latency change from
+  it.
+- Host writes: the leaf claim bound counts from a request that the
+  specification does not give in port terms (review row R5-7). Row
+  commits are bounded at the ports, at most 320 cycles from the W beat to
+  the B response.
 - Egress: at full load, a bad frame's cancels exceed the output's spare
   cycles. In a probe with every tenant at its share and no pause after a
   bad frame, the cancels backed up into the output queues and tenant 7
