@@ -67,6 +67,7 @@ class ud_tb_tests;
       "review_load_window": test_review_load_window();
       "review_claim_isolation": test_review_claim_isolation();
       "release_share": test_release_share();
+      "drop_order": test_drop_order();
       default: env.log.error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1190,4 +1191,5 @@ class ud_tb_tests;
   `include "ud_tb_tests_closure.svh"
   `include "ud_tb_tests_review.svh"
   `include "ud_tb_tests_release.svh"
+  `include "ud_tb_tests_order.svh"
 endclass
