@@ -22,6 +22,13 @@ class ud_tb_env;
 
   int next_frame;
 
+  localparam int unsigned RetireRegs[4] = '{
+      TenDropOverflow,
+      TenDropTruncated,
+      TenDropFault,
+      TenDropVoid
+  };
+
   function new(virtual ud_tb_if vif, longint unsigned seed);
     ud_rng feed_rng = new(seed + 1);
     ud_rng sink_rng = new(seed + 2);
@@ -334,8 +341,41 @@ class ud_tb_env;
     log.check_equal(data, expected, name);
   endtask
 
+  // Wait until each tenant's records and counted drops add up to its subscribed count. Drops are
+  // counted as they leave the head of the output queue, so they can trail the last record.
+  task wait_retired(int tenants[$], int limit = 20000);
+    longint unsigned start = vif.cycle;
+    foreach (tenants[i]) begin
+      int t = tenants[i];
+      forever begin
+        int unsigned value;
+        int unsigned subscribed;
+        longint unsigned retired;
+        read_reg(tenant_reg(t, TenDecisions), value);
+        retired = value;
+        foreach (RetireRegs[k]) begin
+          read_reg(tenant_reg(t, RetireRegs[k]), value);
+          retired += value;
+        end
+        read_reg(tenant_reg(t, TenSubscribed), subscribed);
+        if (retired >= subscribed) break;
+        if (vif.cycle - start > limit) begin
+          log.error($sformatf(
+                    "tenant %0d: %0d of %0d subscribed messages retired after %0d cycles",
+                    t,
+                    retired,
+                    subscribed,
+                    limit
+                    ));
+          break;
+        end
+      end
+    end
+  endtask
+
   // Compare the counters with the records seen and the reference
   task check_counters(int tenants[$]);
+    wait_retired(tenants);
     board.settle();
     expect_reg(RegFrames, reference.frames, "FRAMES");
     expect_reg(RegBadFrames, reference.bad_frames, "BAD_FRAMES");

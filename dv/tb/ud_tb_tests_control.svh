@@ -1132,6 +1132,7 @@
       if (n % 30 == 29) env.log.info($sformatf("%0d frames sent", n + 1));
     end
     env.drain(6000);
+    env.wait_retired('{0, 1, 2, 3, 4, 5, 6, 7});
     env.board.settle();
     env.log.info($sformatf(
                  "%0d frames, %0d messages, %0d truncated, %0d malformed, %0d bad, %0d fault clears",

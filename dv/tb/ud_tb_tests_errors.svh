@@ -126,6 +126,7 @@
     int unsigned overflow;
     int unsigned truncated;
     int unsigned voided;
+    env.wait_retired('{t});
     env.expect_reg(env.tenant_reg(t, TenDecisions), 32'(env.board.decisions[t]), $sformatf(
                    "DECISIONS[%0d]", t));
     env.expect_reg(env.tenant_reg(t, TenCancels), 32'(env.board.cancels[t]), $sformatf(

@@ -141,6 +141,7 @@
                               int unsigned subscribed_hi);
     int unsigned subscribed;
     int unsigned drop_fault;
+    env.wait_retired('{tenant});
     env.read_reg(env.tenant_reg(tenant, TenSubscribed), subscribed);
     env.read_reg(env.tenant_reg(tenant, TenDropFault), drop_fault);
     env.log.info($sformatf(
