@@ -261,9 +261,59 @@ final line with its pass and fail counts.
        loads the free rows of one of them and one frame closes bad: every
        record, cancel and counter against the reference model, and no
        overflow drop
+   * - ``drop_order``
+     - Top
+     - Three tenants with bad frames, cut and short messages, queue
+       overflow and a feature fault part way through, under random and
+       long gateway stalls, with the drop counters polled on APB: each
+       tenant's records and counted drops always form a prefix of its
+       subscribed messages, and their totals equal ``SUBSCRIBED``
    * - ``onnx-check``
      - Model
      - The reference model's class sums against onnxruntime
+
+Drop order
+----------
+
+A tenant's records and counted drops must together be a prefix of its
+subscribed messages at every moment. ``drop_order`` checks this at the
+ports. The testbench keeps the sequence numbers of each tenant's
+subscribed messages in the order they were sent. A poller reads the four
+drop counters of each tenant (``DROP_OVERFLOW``, ``DROP_TRUNCATED``,
+``DROP_FAULT`` and ``DROP_VOID``) on APB with back-to-back transfers, one
+read every two cycles. With three tenants, each tenant's counters are
+read every 24 cycles, and its four reads span six cycles. Polling
+stops only while the host commits the faulting model, and the test
+prints the longest gap between two polls of a tenant.
+
+Each record must carry the sequence number of its tenant's oldest
+message not yet passed by a record, or of a later one, and every message
+it passes over must be a counted drop. The cycle in which ``dec_tvalid``
+first presents the record is compared with the polls:
+
+* A poll whose last read is earlier must show no more drops than the
+  messages the record passes over, because a younger message's drop is
+  counted only after the record.
+* The first poll whose first read is 8 or more cycles later must show at
+  least that many drops, because those messages retire ahead of the
+  record. The 8 cycles cover the path from the output queue to the
+  register read.
+
+Every poll also checks that no counter decreases and that records and
+drops never exceed the messages sent. A drop counted ahead of an older
+record is seen only when a poll falls between the two, so the check
+resolves order to the 24-cycle poll interval. At the end
+the gateway is held ready until each tenant's records and drops add up to
+its subscribed messages, and ``SUBSCRIBED``, ``DECISIONS`` and
+``CANCELS`` are compared. Which message an overflow drops depends on
+timing, so the cause totals are checked only against bounds, and every
+record that does come out is compared bit for bit with the reference
+model.
+
+Because drops are counted as they leave the head of the output queue,
+they can trail a tenant's last record. Every test that reads the drop
+counters therefore first waits, for at most 20,000 cycles, until each
+tenant's ``DECISIONS`` and drop counters add up to its ``SUBSCRIBED``.
 
 Coverage
 --------
