@@ -48,6 +48,11 @@
   longint unsigned order_owed_drops[NumTenants][$];
   longint unsigned order_owed_seq[NumTenants][$];
 
+  // Failed checks by kind: a record out of order, a drop counted early, a drop counted late
+  int order_unordered;
+  int order_early;
+  int order_late;
+
   // Gateway stalls
   bit order_traffic;
   bit order_force_stall;
@@ -162,6 +167,7 @@
 
     // Drops owed ahead of records already presented
     while (order_owed_cycle[t].size() != 0 && order_owed_cycle[t][0] <= first_cycle) begin
+      if (total < order_owed_drops[t][0]) order_late++;
       env.log.check(total >= order_owed_drops[t][0], $sformatf(
                     "poll: tenant %0d counts %0d drops at cycle %0d, but its record seq %0d presented by cycle %0d needs %0d ahead of it",
                     t,
@@ -200,6 +206,7 @@
     // Find the message, which must not be older than the last one passed
     while (k < order_seq[t].size() && order_seq[t][k][23:0] != seq) k++;
     if (k >= order_seq[t].size()) begin
+      order_unordered++;
       env.log.error($sformatf(
                     "order: tenant %0d record seq %0d is no later subscribed message, next unaccounted index %0d",
                     t,
@@ -213,6 +220,7 @@
     // No younger drop may be counted before the record is presented
     for (int j = order_poll_last[t].size() - 1; j >= 0; j--) begin
       if (order_poll_last[t][j] < rec.first_cycle) begin
+        if (order_poll_total[t][j] > ahead) order_early++;
         env.log.check(order_poll_total[t][j] <= ahead, $sformatf(
                       "order: tenant %0d counted %0d drops by cycle %0d, before its record seq %0d (message %0d, %0d records ahead) was presented in cycle %0d",
                       t,
@@ -231,6 +239,7 @@
     for (int j = order_poll_first[t].size() - 1; j >= 0 && order_poll_first[t][j] >= due; j--)
     found = j;
     if (found >= 0) begin
+      if (order_poll_total[t][found] < ahead) order_late++;
       env.log.check(order_poll_total[t][found] >= ahead, $sformatf(
                     "order: tenant %0d counted %0d drops by cycle %0d, but its record seq %0d presented in cycle %0d has %0d unrecorded messages ahead",
                     t,
@@ -557,6 +566,12 @@
     env.log.check(order_count[b][0] != 0, $sformatf("tenant %0d never overflowed", b));
     env.log.check(drops[1] != 0 && drops[3] != 0, "no truncated or no void drop was counted");
 
+    env.log.info($sformatf(
+                 "order checks failed: %0d records out of order, %0d drops counted early, %0d late",
+                 order_unordered,
+                 order_early,
+                 order_late
+                 ));
     env.log.info($sformatf(
                  "drop_order: %0d records, drops %0d overflow %0d truncated %0d fault %0d void, %0d polls, a tenant read every %0d cycles and at most %0d apart, longest stall %0d cycles (%0d long stalls)",
                  order_records[a] + order_records[b] + order_records[c],
