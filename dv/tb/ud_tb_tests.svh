@@ -67,6 +67,11 @@ class ud_tb_tests;
       "review_load_window": test_review_load_window();
       "review_claim_isolation": test_review_claim_isolation();
       "release_share": test_release_share();
+      "claim_row_bound": test_claim_row_bound();
+      "claim_leaf_bound": test_claim_leaf_bound();
+      "share_priority": test_share_priority();
+      "throughput_straddle": test_throughput_straddle();
+      "throughput_straddle_eight": test_throughput_straddle_eight();
       default: env.log.error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1190,4 +1195,5 @@ class ud_tb_tests;
   `include "ud_tb_tests_closure.svh"
   `include "ud_tb_tests_review.svh"
   `include "ud_tb_tests_release.svh"
+  `include "ud_tb_tests_bound.svh"
 endclass
