@@ -36,6 +36,11 @@ Testbench
        latency from the beat of the last referenced byte
    * - Cycle watchdog
      - Fails a test that stops making progress
+   * - Net probe
+     - Bound into ``ud_top``, samples the nets between the units (grants,
+       merges, exit-leaf requests, scoring admissions, sums, queue and
+       backlog flags, host table writes), so that a test can count idle
+       memory cycles, meetings of tenants at a shared stage and prefix passes
 
 Random data comes from a seeded xorshift generator, so every run of a
 test with the same seed is identical. The design starts from random
@@ -261,6 +266,35 @@ final line with its pass and fail counts.
        loads the free rows of one of them and one frame closes bad: every
        record, cancel and counter against the reference model, and no
        overflow drop
+   * - ``claim_row_bound``
+     - Top
+     - Eight tenants, each with one full row per bank in its own slot of every
+       eight, keep every bank busy in every cycle with empty queues while the
+       host commits rows into free rows of one of them, single and in a
+       two-beat burst. Every row write is answered within the row-write bound,
+       and the watched tenant's records and worst latency are those of its run
+       alone, within two cycles
+   * - ``claim_leaf_bound``
+     - Top
+     - The same traffic with leaf writes into free words of leaf sub-banks
+       that the eight tenants read in every cycle, against the leaf-write
+       bound
+   * - ``share_priority``
+     - Top
+     - A tenant inside its share sends pairs of one-beat messages that make
+       two of its contexts fully arrived with rows left, beside seven
+       saturating tenants whose leaf-only trees fill its leaf sub-banks. The
+       test counts from the inter-unit nets the cycles in which the tenant met
+       another at the leaf reads and at the cross-bank adder, and checks its
+       records and worst latency against its run alone
+   * - ``throughput_straddle``
+     - Top
+     - One tenant with 2,048 nodes in 64 full rows on big-endian fields that
+       straddle beats, back-to-back 64-byte messages: zero drops, every record
+       against the reference model, prefix passes counted
+   * - ``throughput_straddle_eight``
+     - Top
+     - The same with eight tenants of 256 nodes each
    * - ``onnx-check``
      - Model
      - The reference model's class sums against onnxruntime
