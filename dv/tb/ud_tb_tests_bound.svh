@@ -2,8 +2,8 @@
 
   // Bounds of the interface specification (Host writes), in cycles from the handshake of the W
   // beat that completes a row or leaf write to its B response or to the next W beat taken
-  localparam int RowWriteBound = 63 + 256 + 16;
-  localparam int LeafWriteBound = 63 + 256 + 16;
+  localparam int RowWriteBound = 320;
+  localparam int LeafWriteBound = 318;
 
   localparam int BoundLead = 40;
   localparam int BoundFrameMessages = 128;
