@@ -281,12 +281,13 @@ final line with its pass and fail counts.
        bound
    * - ``share_priority``
      - Top
-     - A tenant inside its share sends pairs of one-beat messages that make
-       two of its contexts fully arrived with rows left, beside seven
-       saturating tenants whose leaf-only trees fill its leaf sub-banks. The
-       test counts from the inter-unit nets the cycles in which the tenant met
-       another at the leaf reads and at the cross-bank adder, and checks its
-       records and worst latency against its run alone
+     - A tenant inside its share sends three one-beat messages in a row, so
+       that two of its contexts are fully arrived with rows left while the
+       oldest is in scoring, beside seven saturating tenants. Five of them
+       fill its leaf sub-banks with leaf-only trees and two read other banks
+       only. The test counts from the inter-unit nets the cycles in which the
+       tenant met another at the leaf reads and at the cross-bank adder, and
+       checks its records and worst latency against its run alone
    * - ``throughput_straddle``
      - Top
      - One tenant with 2,048 nodes in 64 full rows on big-endian fields that

@@ -213,8 +213,8 @@
   endfunction
 
   // Judge the measured beats of the given bursts against their bound, and count the cycles of the
-  // written memory that no tenant used while each beat waited. kind 0 is a row write, 1 a leaf
-  // write.
+  // written memory that no tenant used while each beat waited, up to the bound. kind 0 is a row
+  // write, 1 a leaf write.
   function void bound_check(int run, int kind, int bank, int sub, int bound, int bursts[$]);
     longint worst = -1;
     foreach (bound_time[i]) begin
@@ -223,7 +223,8 @@
       int first_write = -1;
       longint unsigned stop;
       if (!(bound_burst_of[i] inside {bursts})) continue;
-      stop = bound_start[i] + longint'(bound_time[i] < 0 ? bound : bound_time[i]);
+      stop = bound_start[i] + longint'((bound_time[i] < 0 || bound_time[i] > bound) ? bound :
+                                       bound_time[i]);
       for (longint unsigned c = bound_start[i] + 1; c <= stop; c++) begin
         int k = sample_at(c);
         bit used;
@@ -498,6 +499,7 @@
     int a_adder_wait = 0;
     int a_backlog_only = 0;
     int a_queued = 0;
+    int a_admit_backlogged = 0;
     int leaf_cycles;
     int adder_cycles;
 
@@ -564,6 +566,7 @@
         open.push_back(j);
         if (s.admit_tenant == a) begin
           a_jobs++;
+          if (s.backlogged[a]) a_admit_backlogged++;
           if (s.admit_urgent) a_urgent++;
         end else if (s.admit_urgent) begin
           other_urgent++;
@@ -621,11 +624,12 @@
                  other_urgent
                  ));
     env.log.info($sformatf(
-                 "run %0d: tenant %0d backlogged with an empty queue in %0d cycles, queue holding an entry in %0d cycles",
+                 "run %0d: tenant %0d backlogged with an empty queue in %0d cycles, queue holding an entry in %0d cycles, %0d jobs admitted while backlogged",
                  run,
                  a,
                  a_backlog_only,
-                 a_queued
+                 a_queued,
+                 a_admit_backlogged
                  ));
     env.log.info($sformatf(
                  "run %0d: leaf reads: another tenant had reads left in a sub-bank where tenant %0d had reads left in %0d cycles, and the sub-bank served the other tenant in %0d of tenant %0d's waiting cycles",
@@ -647,17 +651,19 @@
     share_leaf_met = leaf_cycles;
     share_adder_met = adder_cycles;
     share_backlog_only = a_backlog_only;
+    share_admit_backlogged = a_admit_backlogged;
     share_queued = a_queued;
   endfunction
 
   int share_leaf_met;
   int share_adder_met;
   int share_backlog_only;
+  int share_admit_backlogged;
   int share_queued;
 
-  // A tenant inside its share, briefly backlogged by two fully arrived contexts, against seven
-  // saturating tenants whose leaf reads fill its leaf sub-banks and whose jobs meet its own at
-  // the cross-bank adder
+  // A tenant inside its share, briefly backlogged by two fully arrived contexts while an older
+  // message of it is in scoring, against seven saturating tenants whose leaf reads fill its leaf
+  // sub-banks and whose jobs meet its own at the cross-bank adder
   task test_share_priority();
     ud_field_table table_ = new();
     ud_model models[NumTenants];
@@ -696,7 +702,8 @@
     table_.set_field(filler_type, 3, 7, 1, rng.chance(50), 1'b0);
 
     // Watched tenant: four depth-4 trees in tree slots 0 to 3 of bank 0, two rows, two trees
-    // per leaf sub-bank, and wheel slots 0 to 3 of every eight
+    // per leaf sub-bank, and wheel slots 0 to 5 of every eight, so that three messages of two
+    // rows each within eight cycles fit its share
     foreach (models[t]) begin
       models[t] = null;
       alone[t]  = null;
@@ -714,12 +721,14 @@
     env.log.check(watched_model.row_count[0] == 2, $sformatf(
                   "testbench: the watched tenant holds %0d rows in bank 0, expected 2",
                   watched_model.row_count[0]));
-    for (int slot = 0; slot < 32; slot++) if (slot % 8 < 4) wheel_slots[a].push_back(slot);
+    for (int slot = 0; slot < 32; slot++) if (slot % 8 < 6) wheel_slots[a].push_back(slot);
     models[a] = watched_model;
     alone[a]  = watched_model;
 
-    // Saturating tenants: leaf-only trees of depth 0 in bank 0, in tree slots 4 to 15 of both
-    // parities, and one depth-3 tree in a bank of their own that sets their message rate
+    // Saturating tenants: five with leaf-only trees of depth 0 in bank 0, in tree slots 4 to 13
+    // of both parities, and all seven with one depth-3 tree in a bank of their own that sets
+    // their message rate. The last two read no leaf of bank 0, so their jobs can end their
+    // reads in the cycle in which the watched tenant's jobs do.
     foreach (saturators[k]) begin
       int t = saturators[k];
       int width = (k < 5) ? 2 : 1;
@@ -730,9 +739,10 @@
       ud_tree tree;
       next_slot += width;
       for (int slot = slot_lo; slot <= slot_hi; slot++) begin
+        slot_owner[slot] = t;
+        if (k >= 5) continue;
         tree = model.add_tree(8 * slot, 0, int'(rng.range(0, model.nout - 1)));
         tree.set_leaf(1, shortint'(rng.irange(-2000, 2000)));
-        slot_owner[slot] = t;
       end
       tree = model.add_tree(8 * slot_lo + own_bank, 3, int'(rng.range(0, model.nout - 1)));
       full_tree(model, table_, tree, features);
@@ -743,19 +753,20 @@
     env.board.overflow_ok = '{default: 1'b1};
     env.board.overflow_ok[a] = 1'b0;
 
-    // Watched messages in beats 0 and 1 of every 32, one-beat fillers elsewhere
+    // Watched messages in beats 0 to 2 of every 32, one-beat fillers elsewhere
     for (int f = 0; f < frame_count; f++) begin
       bytes_t payload;
       for (int beat = 0; beat < frame_beats; beat++) begin
         bytes_t message;
-        if (beat % period < 2) message = built_message(table_, watched_model, msg_type, 8);
+        if (beat % period < 3) message = built_message(table_, watched_model, msg_type, 8);
         else message = built_message(table_, models[saturators[rng.range(0, 6)]], filler_type, 8);
         foreach (message[j]) payload.push_back(message[j]);
       end
       frames.push_back(payload);
     end
     env.sink.ready_pct = 100;
-    env.log.info($sformatf("%0d frames, watched pairs every %0d beats", frames.size(), period));
+    env.log.info($sformatf("%0d frames, three watched messages every %0d beats", frames.size(),
+                           period));
 
     // Run 1: the watched tenant alone
     bound_addr.delete();
@@ -777,9 +788,9 @@
     env.log.check(share_queued == 0, $sformatf(
                   "testbench: run 2: tenant %0d's queue held an entry in %0d cycles", a,
                   share_queued));
-    env.log.check(share_backlog_only > 0, $sformatf(
-                  "testbench: run 2: tenant %0d was never backlogged by two fully arrived contexts",
-                  a));
+    env.log.check(share_backlog_only > 0 && share_admit_backlogged > 0, $sformatf(
+                  "testbench: run 2: tenant %0d was backlogged by two fully arrived contexts in %0d cycles and had %0d jobs admitted then, expected some of both",
+                  a, share_backlog_only, share_admit_backlogged));
     env.log.check(share_leaf_met > 0 && share_adder_met > 0, $sformatf(
                   "testbench: run 2: tenant %0d met others in %0d cycles at the leaf reads and %0d at the adder, expected some at both",
                   a,
@@ -837,9 +848,14 @@
       for (int bank = 0; bank < NumBanks; bank++) begin
         for (int slot = 0; slot < 32; slot++)
         if ((slot % 8) / rows_each == k) env.write_wheel(bank, slot, t, 1'b1);
-        for (int p = 0; p < slots_each; p += 2)
-        bank_pair(model, table_, bank, slots_each * k + p, 32 * rows_each / (slots_each / 2),
-                  features);
+        // Test one field per pair when a bank holds more than four trees, so that every row
+        // fills with the nodes of one pair
+        for (int p = 0; p < slots_each; p += 2) begin
+          int pair_features[$] = features;
+          if (slots_each > 4) pair_features = '{features[(p/2)%features.size()]};
+          bank_pair(model, table_, bank, slots_each * k + p, 32 * rows_each / (slots_each / 2),
+                    pair_features);
+        end
       end
       void'(model.layout(
           table_, row_lo, row_lo + 32 / count - 1, leaves_each * k, leaves_each * (k + 1) - 1, rng
