@@ -6,7 +6,9 @@ it and were given only the requirements and the plan. A second reading of
 the plan and the requirements raised five more cases, listed under R2, and
 a review of the two changes made during design raised fourteen, listed
 under R3. A review of the scheduler's timing change raised four, listed
-under R4. Each row gives the failing case, its severity, the fix or the
+under R4, a review of the closure changes seven, listed under R5, and a
+review of the drop order and host-write changes eight, listed under R6.
+Each row gives the failing case, its severity, the fix or the
 reason for none, and the test that covers it. A test that has not been
 written yet is marked as such, and its case is listed in the test plan.
 
@@ -588,3 +590,119 @@ fix column below was then checked against the RTL.
        port. The leaf writes get their own row in that table.
      - ``ud_formal_claim`` (formal), ``claim_row_bound``,
        ``host_claim_rows``, ``host_claim_leaves`` (top level)
+
+Review of the drop order and host-write changes
+-----------------------------------------------
+
+The plan for drops that retire in per-tenant order at the output-queue
+head, the hard bound on host table writes and the one in-share rule at
+the shared stages was reviewed from the requirements and the documents
+only, while the RTL was being written. The review found eight cases. Each
+fix below was made before the change was merged, and the fix column was
+then checked against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R6-1
+     - A tenant owns every slot of bank 0 and its model keeps the bank
+       busy in every cycle. The host writes rows into bank 0, so every
+       write claims a cycle, at least 320 cycles apart. Each claim moves
+       all of the tenant's later messages by one cycle, because it never
+       leaves a cycle in which the delay could drain, and a 9,000-byte
+       frame with three claims ends at 26 cycles.
+     - Missed target
+     - The fit rule asks a tenant inside its share to leave, in each bank
+       where it owns slots, one owned slot without a ready row in every
+       256 cycles, so a moved cycle is made up before the next claim. A
+       share that is used in every cycle is outside the fit rule, and a
+       host write then costs it one cycle per claim. The latency budget
+       gives the one-claim case (24 cycles).
+     - ``claim_row_bound``, ``review_claim_isolation``,
+       ``host_claim_rows`` (top level)
+   * - R6-2
+     - With the queue flag as the only test, a tenant without wheel
+       slots and with an empty queue would be urgent at scoring
+       admission and at the leaf reads, and seven such tenants finishing
+       with the protected tenant would delay it by seven cycles.
+     - Missed target
+     - Scoring admission and the urgent flag that the score unit latches
+       count a tenant as inside its share only while it owns wheel slots
+       and its queue is empty. A tenant without slots is admitted in age
+       order behind, and its jobs are not urgent at the leaf reads or
+       the cross-bank adder. The bank arbiter keeps its own backlog flag,
+       under which a tenant without a slot in a bank is backlogged there.
+     - ``share_priority``, ``isolation_seven``, ``isolation_load`` (top
+       level)
+   * - R6-3
+     - The queue's overflow counts are registered, so they reach the
+       overflow hold a cycle late. An entry pushed out in cycle c and a
+       bind in cycle c+1 would give the drop to the message after the
+       bound one, which counts it out of order.
+     - Order broken
+     - A bind takes the hold together with the previous cycle's
+       registered drops, which are all older than the bound entry, and
+       the hold restarts from zero, so the drops of the bind's own cycle
+       reach the next bind.
+     - ``ud_formal_tenant_drop_count`` (formal), ``drop_order`` (top
+       level), ``test-sched``
+   * - R6-4
+     - A queue entry marked as dropped binds while older contexts are
+       still unscored. If it left as a token at once, its drop would be
+       counted before their records.
+     - Order broken
+     - A bound marked entry is offered like any context, when it is the
+       tenant's oldest unscored context and an output credit is free. The
+       documents say so.
+     - ``ud_formal_tenant_drop_count`` (formal), ``drop_order`` (top
+       level)
+   * - R6-5
+     - A record enters its output queue behind a stalled record and its
+       tenant then faults. The interface dropped work whose record had
+       not entered the output queue, while the retire rule drops a record
+       that reaches the head while the tenant is faulted.
+     - Document
+     - The interface states one cut. A record that reaches the head while
+       ``FAULT`` is set is dropped there, and one that reaches it after
+       the host cleared ``FAULT`` is sent.
+     - ``fault_feature``, ``fault_partition``, ``drop_order`` (top level)
+   * - R6-6
+     - A faulted tenant receives one message a beat. Its dropped messages
+       pass the output queue as tokens, which a context turns round in
+       about eleven cycles, so the queue fills and most of the burst is
+       pushed out and counted as overflow.
+     - Document
+     - None in the RTL. The interface states that a faulted tenant's
+       messages pushed out of a full queue count in ``DROP_OVERFLOW``,
+       and the counters still add up to the subscribed count.
+     - ``drop_order`` (top level)
+   * - R6-7
+     - The last fault token of a tenant retires and its credit returns.
+       A message that starts in the next cycle is counted at once by the
+       scheduler while the registered output event still steps
+       ``DROP_FAULT``.
+     - Document
+     - ``ud_regs`` adds both sources in one cycle, and the interface says
+       that ``DROP_FAULT`` can step by two.
+     - ``test-regs``, ``drop_order`` (top level)
+   * - R6-8
+     - Stale text: the wheel and banked tokens that hold under a claim,
+       claims ranked by the queue flag, wheels that advance together,
+       drops counted in the cycle they happen, the 319-cycle row bound
+       under queued owners, and urgency inheritance under a latched flag.
+     - Document
+     - The interface says that a claimed cycle stops the wheel and the
+       deficit counters, that a claim takes the cycle whichever tenant
+       would have had it, that a bank's wheel stands still in its claimed
+       cycles, that drop counters step when the message retires at the
+       output-queue head, and gives the row and leaf bounds in port terms.
+       An older job still takes the urgency of a younger job of its
+       tenant at the leaf reads.
+     - ``backlog_timing``, ``claim_row_bound``, ``claim_leaf_bound`` (top
+       level)

@@ -490,8 +490,10 @@ its bank for that cycle however many of its lanes are valid, so
 comparator share is counted in rows.
 
 Each bank has a wheel of 32 slots that advances one slot per cycle, and
-``WHEEL[b][i]`` names the tenant that owns slot *i* of bank *b*. The
-wheels of all banks advance together from slot 0 after reset. In each
+``WHEEL[b][i]`` names the tenant that owns slot *i* of bank *b*. Every
+wheel starts from slot 0 after reset. A bank's wheel stands still in a
+cycle that a host row write claims (see `Host writes`_), so after claims
+the banks' wheels can stand at different slots. In each
 cycle a bank grants, in this order:
 
 #. The owner of the current slot, when it has a ready row in this bank,
@@ -934,10 +936,17 @@ Faults
 
 A fault stops the offending tenant alone. Its work in flight and its
 later messages are dropped and counted in ``DROP_FAULT`` until the host
-clears ``FAULT``. Work in flight means every message of the tenant whose
-record has not yet entered its output queue, on either model, so which
-earlier messages still get their records depends on timing. Their sum
-with the drops always equals the subscribed count. A message that starts
+clears ``FAULT``. Work in flight means every message of the tenant that
+has not yet retired at the head of its output queue, on either model, so
+which earlier messages still get their records depends on timing. A
+record that reaches the head while ``FAULT`` is set is dropped there, and
+one that reaches it after the host cleared ``FAULT`` is sent. Dropped
+messages of a faulted tenant wait in its feature-vector queue for their
+turn, so a burst can fill the queue, and the messages it pushes out are
+counted in ``DROP_OVERFLOW`` like any overflow. Once the tenant's work has
+retired, its records and drops add up to the subscribed count.
+``DROP_FAULT`` can step by two in one cycle, for a message counted at its
+start and a retirement. A message that starts
 while the tenant is faulted and has nothing older outstanding (no message
 bound or queued, and no record or drop waiting in its output queue) is
 counted by the scheduler without passing the output queue. Otherwise it

@@ -50,7 +50,7 @@ module ud_sched_admit
   always_comb begin
     score_req_o        = '0;
     score_req_o.valid  = picked;
-    score_req_o.urgent = (pick & ~queued_i) != '0;
+    score_req_o.urgent = (pick & ~queued_i & reserved_i) != '0;
     for (int t = 0; t < NumTenants; t++) begin
       score_req_o.tag   = score_req_o.tag | ({$bits(ud_tag_t) {pick[t]}} & tag_i[t]);
       score_req_o.trees = score_req_o.trees | ({$bits(trees_i[t]) {pick[t]}} & trees_i[t]);
