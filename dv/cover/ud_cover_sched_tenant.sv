@@ -19,6 +19,7 @@ module ud_cover_sched_tenant
     input logic                                       admit_i,
     input ud_tag_t                                    score_tag_o,
     input logic      [            1:0]                fault_now,
+    input logic                                       flush,
     input logic      [    CreditW-1:0]                credit_q
 );
 
@@ -35,7 +36,7 @@ module ud_cover_sched_tenant
   end
 
   // Scoring held by the output queue alone
-  assign held_back = (|(record_ready | token_ready)) && (credit_q == '0);
+  assign held_back = ((|token_ready) || ((|record_ready) && !flush)) && (credit_q == '0);
 
   cp_backpressure :
   cover property (@(posedge clk_i) disable iff (checks_off) held_back);
@@ -87,5 +88,6 @@ bind ud_sched_tenant ud_cover_sched_tenant u_cover (
     .admit_i     (admit_i),
     .score_tag_o (score_tag_o),
     .fault_now   (fault_now),
+    .flush       (flush),
     .credit_q    (u_retire.credit_q)
 );

@@ -60,10 +60,11 @@ module ud_sched_retire
 
   // Score a record only once every field of its model has landed, so that a truncation drop
   // depends on the message and the model alone. A token waits for its passes in flight to merge.
+  // The fault flag is an input and is applied last, to keep it off the context reduction.
   assign record_ready = score_sel_o & ~dropped_i & issue_done_i & decided_i & ~loading_i
-      & complete_i & {NumContexts{!flush_i}};
+      & complete_i;
   assign token_ready = score_sel_o & dropped_i & settled_i;
-  assign score_valid_o = (|(record_ready | token_ready)) && (credit_q != '0);
+  assign score_valid_o = (credit_q != '0) && ((|token_ready) || ((|record_ready) && !flush_i));
 
   always_comb begin
     score_tag_o = '0;
