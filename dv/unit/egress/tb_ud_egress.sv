@@ -70,6 +70,7 @@ module tb_ud_egress;
   bit                               writing;
 
   string                            test_name;
+  int unsigned                      test_seed;
   int                               test_errors;
   int                               tests_passed = 0;
   int                               tests_failed = 0;
@@ -99,19 +100,21 @@ module tb_ud_egress;
   // ---------------------------------------------------------------------------
   // Reporting
 
-  task automatic begin_test(input string name);
+  task automatic begin_test(input string name, input int unsigned seed);
     test_name   = name;
+    test_seed   = seed;
     test_errors = 0;
-    $display("[%0t] %s: running", $time, name);
+    $display("[%0t] %s seed %0d: running", $time, name, seed);
   endtask
 
+  // Print a failure without the time, so that the test runner finds the case name
   task automatic end_test();
     if (test_errors == 0) begin
       tests_passed++;
-      $display("[%0t] %s: pass", $time, test_name);
+      $display("[%0t] %s seed %0d: pass", $time, test_name, test_seed);
     end else begin
       tests_failed++;
-      $display("[%0t] test %s: FAIL with %0d errors", $time, test_name, test_errors);
+      $display("test %s: FAIL with %0d errors on seed %0d", test_name, test_errors, test_seed);
     end
   endtask
 
@@ -451,7 +454,7 @@ module tb_ud_egress;
 
   // Tokens retire at the head while the output register stays full
   task automatic test_tokens_stalled();
-    begin_test("tokens_stalled");
+    begin_test("tokens_stalled", 0);
     apply_reset();
     @(negedge clk);
     write_entry(0, 1'b0);
@@ -481,7 +484,7 @@ module tb_ud_egress;
 
   task automatic test_random(input string name, input int unsigned seed, input int tokens,
                              input int ready, input int bad, input int faults, input int cycles);
-    begin_test($sformatf("%s seed %0d", name, seed));
+    begin_test(name, seed);
     void'($urandom(seed));
     apply_reset();
 
