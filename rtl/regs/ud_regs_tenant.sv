@@ -70,6 +70,9 @@ module ud_regs_tenant
 
   localparam int unsigned StepW = CountW;
 
+  // A fault drop of the scheduler and one at the output can meet in a cycle
+  localparam int unsigned FaultStepW = 2;
+
   // Register bit positions
   localparam int unsigned RangeHiLsb = 8;
   localparam int unsigned LeafHiLsb = 16;
@@ -198,8 +201,8 @@ module ud_regs_tenant
   assign count_step[CountCancels] = StepW'(egress_evt_i.cancel);
   assign count_step[CountDropOverflow] = egress_evt_i.drop_overflow;
   assign count_step[CountDropTruncated] = StepW'(egress_evt_i.drop_truncated);
-  assign count_step[CountDropFault] = StepW'({1'b0, sched_evt_i.drop_fault})
-      + StepW'({1'b0, egress_evt_i.drop_fault});
+  assign count_step[CountDropFault] =
+      StepW'(sched_evt_i.drop_fault) + StepW'(egress_evt_i.drop_fault);
   assign count_step[CountDropVoid] = StepW'(egress_evt_i.drop_void);
   assign count_step[CountRows] = StepW'(sched_evt_i.row);
   assign count_step[CountCompares] = StepW'(sched_evt_i.compares);
@@ -356,7 +359,7 @@ module ud_regs_tenant
   function automatic int unsigned step_width(count_e counter);
     case (counter)
       CountDropOverflow: return CountW;
-      CountDropFault: return 2;
+      CountDropFault: return FaultStepW;
       CountRows: return $bits(sched_evt_i.row);
       CountCompares: return $bits(sched_evt_i.compares);
       default: return 1;
