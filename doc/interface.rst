@@ -394,10 +394,10 @@ message that is dropped retires when it reaches the head, whatever the
 output stream is doing, and steps the drop counter of its cause. A record
 that reaches the head after its frame closed bad or while its tenant is
 faulted is dropped there, and counted in ``DROP_FAULT`` if both apply.
-When messages are dropped because the tenant's feature-vector queue was
-full, ``DROP_OVERFLOW`` steps by their number in the update that counts
-the next message that had already left that queue, so one retirement can
-add several overflow drops. ``DECISIONS`` and the four drop counters
+Messages dropped because the tenant's feature-vector queue was full are
+counted in ``DROP_OVERFLOW`` when the next message to leave that queue
+for a context retires, in the same update as that message's own count,
+so one retirement can add several overflow drops. ``DECISIONS`` and the four drop counters
 step two cycles after the retirement, so at any time they cover a prefix
 of the tenant's subscribed messages in sequence order, apart from the
 overflow drops behind the last retired message. A message that starts
