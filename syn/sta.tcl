@@ -167,6 +167,7 @@ proc check_registered_inputs {} {
     foreach receiver $receivers {
       set count [dict create flop 0 constant 0 logic 0]
       set worst 0.0
+      set latest ""
       foreach pin [get_pins -of_objects $receiver -filter "direction == input"] {
         regsub {\[[0-9]+\]$} [get_property $pin lib_pin_name] "" base
         if {$base ni $inputs} {
@@ -182,6 +183,7 @@ proc check_registered_inputs {} {
             set arrival [get_property $driver arrival_max_$edge]
             if {[string is double -strict $arrival] && $arrival > $worst} {
               set worst $arrival
+              set latest [get_full_name $pin]
             }
           }
         }
@@ -194,7 +196,7 @@ proc check_registered_inputs {} {
       set verdict [expr {([dict get $count logic] == 0 && !$late) ? "passed" : "FAILED"}]
       puts "sta: registered inputs of [get_full_name $receiver] from $sender:\
         [dict get $count flop] flops, [dict get $count constant] constants,\
-        [dict get $count logic] logic, latest at [format %.1f $worst] ps\
+        [dict get $count logic] logic, latest $latest at [format %.1f $worst] ps\
         against $::registered_clk_to_output ps, $verdict"
       if {$verdict ne "passed"} {
         set failed 1

@@ -27,10 +27,12 @@ set_input_delay -clock clk -min $input_min $data_inputs
 # that flop's clock-to-output and a wire allowance as its maximum input delay,
 # because nothing but the wire can be added to it in the whole top. Inverters and
 # buffers count as part of the flop, since the reset flops of the library have
-# only an inverted output. The whole-top run fails unless every such pin is
-# driven by exactly one flop of the sending unit in this way, or by a constant,
-# and arrives within the clock-to-output. The minimum delay is left as it is.
-set registered_clk_to_output 150
+# only an inverted output. The clock-to-output covers the flop driving every load
+# of the pin unbuffered, as the linked top times it. The whole-top run fails
+# unless every such pin is driven by exactly one flop of the sending unit in this
+# way, or by a constant, and arrives within the clock-to-output. The minimum
+# delay is left as it is.
+set registered_clk_to_output 400
 set registered_wire 100
 set registered_max [expr {$registered_clk_to_output + $registered_wire}]
 
