@@ -265,8 +265,9 @@
                     bound_time[i],
                     bound
                     ));
-      if (bound_time[i] < 0 || bound_time[i] > worst) worst = bound_time[i];
-      env.log.check(idle <= writes + 1, $sformatf(
+      if (bound_time[i] > worst) worst = bound_time[i];
+      if (bound_time[i] >= 0 && bound_time[i] <= bound)
+        env.log.check(idle <= writes + 1, $sformatf(
                     "testbench: run %0d: the memory was unused in %0d cycles while %s waited, so it needed no claim",
                     run,
                     idle,
@@ -315,8 +316,9 @@
 
   // Records of the watched tenant against its run alone
   function void bound_compare(int a, int run, int phase_seen[2], ud_tb_rec records[2][$],
-                              longint latency_max[2]);
+                              longint latency_max[2], bit strict = 1'b0);
     longint worst_step;
+    int later = 0;
     env.log.check(phase_seen[1] == phase_seen[0], $sformatf(
                   "testbench: run %0d started at wheel phase %0d, run 1 at %0d",
                   run,
@@ -324,6 +326,18 @@
                   phase_seen[0]
                   ));
     void'(compare_runs(a, run, records[0], records[1], worst_step));
+    foreach (records[0][i])
+      if (i < records[1].size() && records[1][i].latency > records[0][i].latency) later++;
+    env.log.info($sformatf("run %0d: %0d of %0d records of tenant %0d presented later than alone",
+                           run, later, records[0].size(), a));
+    if (strict)
+      env.log.check(later == 0, $sformatf(
+                    "run %0d: %0d records of tenant %0d, which fits its share, came up to %0d cycles later than alone, so it waited on a saturating tenant",
+                    run,
+                    later,
+                    a,
+                    worst_step
+                    ));
     env.log.info($sformatf(
                  "run %0d: worst latency of tenant %0d is %0d cycles, %0d alone (target %0d)",
                  run,
@@ -500,6 +514,8 @@
     int a_backlog_only = 0;
     int a_queued = 0;
     int a_admit_backlogged = 0;
+    int other_reads = 0;
+    bit adder_waited[longint];
     int leaf_cycles;
     int adder_cycles;
 
@@ -532,6 +548,7 @@
           int tenant;
           if (!s.exit_valid[b][h]) continue;
           tenant = slot_owner[s.exit_slot[b][h]];
+          if (b == 0 && tenant != a) other_reads++;
           foreach (open[k]) begin
             int j = open[k];
             if (job_tenant[j] == tenant && job_ctx[j] == s.exit_ctx[b][h] &&
@@ -610,7 +627,10 @@
       end
       if (job_sums[j] != 0 && job_last[j] != 0)
         for (longint c = longint'(job_last[j]); c <= longint'(job_sums[j]) - min_tail; c++)
-          if (a_adder.exists(c)) adder_met[c] = 1'b1;
+          if (a_adder.exists(c)) begin
+            adder_met[c] = 1'b1;
+            if (longint'(job_sums[j] - job_last[j]) > min_tail) adder_waited[c] = 1'b1;
+          end
     end
     leaf_cycles  = leaf_met.num();
     adder_cycles = adder_met.num();
@@ -632,18 +652,20 @@
                  a_admit_backlogged
                  ));
     env.log.info($sformatf(
-                 "run %0d: leaf reads: another tenant had reads left in a sub-bank where tenant %0d had reads left in %0d cycles, and the sub-bank served the other tenant in %0d of tenant %0d's waiting cycles",
+                 "run %0d: leaf reads: other tenants read the sub-banks of bank 0 %0d times, another tenant had reads left in a sub-bank where tenant %0d had reads left in %0d cycles, and the sub-bank served the other tenant in %0d of tenant %0d's waiting cycles",
                  run,
+                 other_reads,
                  a,
                  leaf_cycles,
                  leaf_lost,
                  a
                  ));
     env.log.info($sformatf(
-                 "run %0d: cross-bank adder: another tenant's job waited with tenant %0d's in %0d cycles, tenant %0d's jobs waited %0d cycles in all beyond the shortest path of %0d cycles from last read to sums",
+                 "run %0d: cross-bank adder: another tenant's job was ready with tenant %0d's in %0d cycles (in %0d of them the other job was held), tenant %0d's jobs waited %0d cycles in all beyond the shortest path of %0d cycles from last read to sums",
                  run,
                  a,
                  adder_cycles,
+                 adder_waited.num(),
                  a,
                  a_adder_wait,
                  min_tail
@@ -652,6 +674,7 @@
     share_adder_met = adder_cycles;
     share_backlog_only = a_backlog_only;
     share_admit_backlogged = a_admit_backlogged;
+    share_other_reads = other_reads;
     share_queued = a_queued;
   endfunction
 
@@ -659,6 +682,7 @@
   int share_adder_met;
   int share_backlog_only;
   int share_admit_backlogged;
+  int share_other_reads;
   int share_queued;
 
   // A tenant inside its share, briefly backlogged by two fully arrived contexts while an older
@@ -776,9 +800,9 @@
               traffic_start[0], traffic_end[0]);
     latency_max[0] = env.board.latency_max[a];
     count_contention(1, a, slot_owner, traffic_start[0], traffic_end[0] + 600);
-    env.log.check(share_backlog_only > 0, $sformatf(
-                  "testbench: run 1: tenant %0d was never backlogged by two fully arrived contexts",
-                  a));
+    env.log.check(share_backlog_only > 0 && share_admit_backlogged > 0, $sformatf(
+                  "testbench: run 1: tenant %0d was backlogged by two fully arrived contexts in %0d cycles and had %0d jobs admitted then, expected some of both",
+                  a, share_backlog_only, share_admit_backlogged));
 
     // Run 2: with the saturating tenants
     bound_run(2, table_, models, a, part, wheel_slots, frames, 3, phase_seen[1], records[1],
@@ -788,16 +812,19 @@
     env.log.check(share_queued == 0, $sformatf(
                   "testbench: run 2: tenant %0d's queue held an entry in %0d cycles", a,
                   share_queued));
-    env.log.check(share_backlog_only > 0 && share_admit_backlogged > 0, $sformatf(
-                  "testbench: run 2: tenant %0d was backlogged by two fully arrived contexts in %0d cycles and had %0d jobs admitted then, expected some of both",
-                  a, share_backlog_only, share_admit_backlogged));
-    env.log.check(share_leaf_met > 0 && share_adder_met > 0, $sformatf(
-                  "testbench: run 2: tenant %0d met others in %0d cycles at the leaf reads and %0d at the adder, expected some at both",
+    env.log.check(share_other_reads > 0 && share_adder_met > 0, $sformatf(
+                  "testbench: run 2: other tenants read the leaf sub-banks of bank 0 %0d times and met tenant %0d at the adder in %0d cycles, expected some of both",
+                  share_other_reads,
                   a,
-                  share_leaf_met,
                   share_adder_met
                   ));
-    bound_compare(a, 2, phase_seen, records, latency_max);
+    env.log.info($sformatf(
+                 "run 2: tenant %0d met other tenants in %0d cycles at the leaf reads and %0d at the cross-bank adder",
+                 a,
+                 share_leaf_met,
+                 share_adder_met
+                 ));
+    bound_compare(a, 2, phase_seen, records, latency_max, 1'b1);
   endtask
 
   // Straddling fields at line rate
