@@ -286,8 +286,9 @@ final line with its pass and fail counts.
        oldest is in scoring, beside seven saturating tenants. Five of them
        fill its leaf sub-banks with leaf-only trees and two read other banks
        only. The test counts from the inter-unit nets the cycles in which the
-       tenant met another at the leaf reads and at the cross-bank adder, and
-       checks its records and worst latency against its run alone
+       tenant met another at the leaf reads and at the cross-bank adder. The
+       tenant's records must equal those of its run alone, and none may be
+       presented later
    * - ``throughput_straddle``
      - Top
      - One tenant with 2,048 nodes in 64 full rows on big-endian fields that
