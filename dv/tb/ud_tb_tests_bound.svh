@@ -129,7 +129,7 @@
     env.feed.wire_carry = 0;
     env.write_field_table(table_);
 
-    // Partitions, wheel slots and models
+    // Set up partitions, wheel slots and models
     foreach (models[t]) begin
       if (models[t] == null) continue;
       setup_partition(t, part[t][0], part[t][1], part[t][2], part[t][3], part[t][4], part[t][5]);
@@ -161,7 +161,7 @@
     @(negedge env.vif.clk);
     foreach (frames[i]) sent.push_back(env.send_frame(frames[i]));
 
-    // Host writes under the traffic
+    // Make the host writes under the traffic
     bound_running = bound_addr.size() != 0;
     if (bound_running) begin
       fork
@@ -471,7 +471,7 @@
     latency_max[1] = env.board.latency_max[a];
     report_busy(2, kind, bank, sub, traffic_start[1], traffic_end[1]);
 
-    // Bursts 0 to 2 go to the watched memory, burst 3 to another
+    // Judge bursts 0 to 2 in the watched memory and burst 3 in another
     env.log.check_equal(bound_time.size(), 5, "run 2: host write beats timed");
     bound_check(2, kind, bank, sub, bound, '{0, 1, 2});
     bound_check(2, kind, bank + 3, 1 - sub, bound, '{3});
@@ -526,7 +526,7 @@
       if (s.backlogged[a] && !s.queued[a]) a_backlog_only++;
       if (s.queued[a]) a_queued++;
 
-      // Sums leave in admission order per tenant
+      // Close the tenant's oldest job of the context at its sums
       if (s.sums_valid) begin
         int hit = -1;
         foreach (open[k]) begin
@@ -542,7 +542,7 @@
         end
       end
 
-      // Leaf reads, the tenant taken from the tree slot
+      // Count leaf reads, taking the tenant from the tree slot
       for (int b = 0; b < NumBanks; b++) begin
         for (int h = 0; h < 2; h++) begin
           int tenant;
@@ -563,7 +563,7 @@
         end
       end
 
-      // Admission
+      // Open a job at admission
       if (s.admit) begin
         int j = job_tenant.size();
         int reads = 0;
@@ -591,7 +591,7 @@
       end
     end
 
-    // Cycles in which the watched tenant had reads left in a leaf sub-bank
+    // Mark the cycles in which the watched tenant had reads left in a leaf sub-bank
     foreach (job_tenant[j]) begin
       if (job_tenant[j] != a) continue;
       for (int key = 0; key < 16; key++) begin
@@ -606,7 +606,7 @@
       end
     end
 
-    // The shortest path from a job's last read to its sums is taken as the pipeline alone
+    // Take the shortest path from a job's last read to its sums as the bare pipeline
     foreach (job_tenant[j])
     if (job_sums[j] != 0 && job_last[j] != 0 && (min_tail < 0 || longint'(job_sums[j] - job_last[j]) < min_tail))
       min_tail = longint'(job_sums[j] - job_last[j]);
@@ -617,7 +617,7 @@
         a_adder[c] = 1'b1;
     end
 
-    // Other tenants' jobs waiting at the same sub-bank or the adder in the same cycle
+    // Find other tenants' jobs waiting at the same sub-bank or the adder in the same cycle
     foreach (job_tenant[j]) begin
       if (job_tenant[j] == a) continue;
       for (int key = 0; key < 16; key++) begin
@@ -936,7 +936,7 @@
                  ud_tb_probe_pkg::full_grants
                  ));
 
-    // Zero drops and every record
+    // Check zero drops and every record
     foreach (tenants[k]) begin
       int t = tenants[k];
       matched += env.board.matched[t];
