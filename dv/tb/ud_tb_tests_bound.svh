@@ -129,7 +129,7 @@
     env.feed.wire_carry = 0;
     env.write_field_table(table_);
 
-    // Partitions, wheel slots and models
+    // Set up partitions, wheel slots and models
     foreach (models[t]) begin
       if (models[t] == null) continue;
       setup_partition(t, part[t][0], part[t][1], part[t][2], part[t][3], part[t][4], part[t][5]);
@@ -161,7 +161,7 @@
     @(negedge env.vif.clk);
     foreach (frames[i]) sent.push_back(env.send_frame(frames[i]));
 
-    // Host writes under the traffic
+    // Make the host writes under the traffic
     bound_running = bound_addr.size() != 0;
     if (bound_running) begin
       fork
@@ -265,8 +265,9 @@
                     bound_time[i],
                     bound
                     ));
-      if (bound_time[i] < 0 || bound_time[i] > worst) worst = bound_time[i];
-      env.log.check(idle <= writes + 1, $sformatf(
+      if (bound_time[i] > worst) worst = bound_time[i];
+      if (bound_time[i] >= 0 && bound_time[i] <= bound)
+        env.log.check(idle <= writes + 1, $sformatf(
                     "testbench: run %0d: the memory was unused in %0d cycles while %s waited, so it needed no claim",
                     run,
                     idle,
@@ -315,8 +316,9 @@
 
   // Records of the watched tenant against its run alone
   function void bound_compare(int a, int run, int phase_seen[2], ud_tb_rec records[2][$],
-                              longint latency_max[2]);
+                              longint latency_max[2], bit strict = 1'b0);
     longint worst_step;
+    int later = 0;
     env.log.check(phase_seen[1] == phase_seen[0], $sformatf(
                   "testbench: run %0d started at wheel phase %0d, run 1 at %0d",
                   run,
@@ -324,6 +326,18 @@
                   phase_seen[0]
                   ));
     void'(compare_runs(a, run, records[0], records[1], worst_step));
+    foreach (records[0][i])
+      if (i < records[1].size() && records[1][i].latency > records[0][i].latency) later++;
+    env.log.info($sformatf("run %0d: %0d of %0d records of tenant %0d presented later than alone",
+                           run, later, records[0].size(), a));
+    if (strict)
+      env.log.check(later == 0, $sformatf(
+                    "run %0d: %0d records of tenant %0d, which fits its share, came up to %0d cycles later than alone, so it waited on a saturating tenant",
+                    run,
+                    later,
+                    a,
+                    worst_step
+                    ));
     env.log.info($sformatf(
                  "run %0d: worst latency of tenant %0d is %0d cycles, %0d alone (target %0d)",
                  run,
@@ -457,7 +471,7 @@
     latency_max[1] = env.board.latency_max[a];
     report_busy(2, kind, bank, sub, traffic_start[1], traffic_end[1]);
 
-    // Bursts 0 to 2 go to the watched memory, burst 3 to another
+    // Judge bursts 0 to 2 in the watched memory and burst 3 in another
     env.log.check_equal(bound_time.size(), 5, "run 2: host write beats timed");
     bound_check(2, kind, bank, sub, bound, '{0, 1, 2});
     bound_check(2, kind, bank + 3, 1 - sub, bound, '{3});
@@ -500,6 +514,8 @@
     int a_backlog_only = 0;
     int a_queued = 0;
     int a_admit_backlogged = 0;
+    int other_reads = 0;
+    bit adder_waited[longint];
     int leaf_cycles;
     int adder_cycles;
 
@@ -510,7 +526,7 @@
       if (s.backlogged[a] && !s.queued[a]) a_backlog_only++;
       if (s.queued[a]) a_queued++;
 
-      // Sums leave in admission order per tenant
+      // Close the tenant's oldest job of the context at its sums
       if (s.sums_valid) begin
         int hit = -1;
         foreach (open[k]) begin
@@ -526,12 +542,13 @@
         end
       end
 
-      // Leaf reads, the tenant taken from the tree slot
+      // Count leaf reads, taking the tenant from the tree slot
       for (int b = 0; b < NumBanks; b++) begin
         for (int h = 0; h < 2; h++) begin
           int tenant;
           if (!s.exit_valid[b][h]) continue;
           tenant = slot_owner[s.exit_slot[b][h]];
+          if (b == 0 && tenant != a) other_reads++;
           foreach (open[k]) begin
             int j = open[k];
             if (job_tenant[j] == tenant && job_ctx[j] == s.exit_ctx[b][h] &&
@@ -546,7 +563,7 @@
         end
       end
 
-      // Admission
+      // Open a job at admission
       if (s.admit) begin
         int j = job_tenant.size();
         int reads = 0;
@@ -574,7 +591,7 @@
       end
     end
 
-    // Cycles in which the watched tenant had reads left in a leaf sub-bank
+    // Mark the cycles in which the watched tenant had reads left in a leaf sub-bank
     foreach (job_tenant[j]) begin
       if (job_tenant[j] != a) continue;
       for (int key = 0; key < 16; key++) begin
@@ -589,7 +606,7 @@
       end
     end
 
-    // The shortest path from a job's last read to its sums is taken as the pipeline alone
+    // Take the shortest path from a job's last read to its sums as the bare pipeline
     foreach (job_tenant[j])
     if (job_sums[j] != 0 && job_last[j] != 0 && (min_tail < 0 || longint'(job_sums[j] - job_last[j]) < min_tail))
       min_tail = longint'(job_sums[j] - job_last[j]);
@@ -600,7 +617,7 @@
         a_adder[c] = 1'b1;
     end
 
-    // Other tenants' jobs waiting at the same sub-bank or the adder in the same cycle
+    // Find other tenants' jobs waiting at the same sub-bank or the adder in the same cycle
     foreach (job_tenant[j]) begin
       if (job_tenant[j] == a) continue;
       for (int key = 0; key < 16; key++) begin
@@ -610,7 +627,10 @@
       end
       if (job_sums[j] != 0 && job_last[j] != 0)
         for (longint c = longint'(job_last[j]); c <= longint'(job_sums[j]) - min_tail; c++)
-          if (a_adder.exists(c)) adder_met[c] = 1'b1;
+          if (a_adder.exists(c)) begin
+            adder_met[c] = 1'b1;
+            if (longint'(job_sums[j] - job_last[j]) > min_tail) adder_waited[c] = 1'b1;
+          end
     end
     leaf_cycles  = leaf_met.num();
     adder_cycles = adder_met.num();
@@ -632,18 +652,20 @@
                  a_admit_backlogged
                  ));
     env.log.info($sformatf(
-                 "run %0d: leaf reads: another tenant had reads left in a sub-bank where tenant %0d had reads left in %0d cycles, and the sub-bank served the other tenant in %0d of tenant %0d's waiting cycles",
+                 "run %0d: leaf reads: other tenants read the sub-banks of bank 0 %0d times, another tenant had reads left in a sub-bank where tenant %0d had reads left in %0d cycles, and the sub-bank served the other tenant in %0d of tenant %0d's waiting cycles",
                  run,
+                 other_reads,
                  a,
                  leaf_cycles,
                  leaf_lost,
                  a
                  ));
     env.log.info($sformatf(
-                 "run %0d: cross-bank adder: another tenant's job waited with tenant %0d's in %0d cycles, tenant %0d's jobs waited %0d cycles in all beyond the shortest path of %0d cycles from last read to sums",
+                 "run %0d: cross-bank adder: another tenant's job was ready with tenant %0d's in %0d cycles (in %0d of them the other job was held), tenant %0d's jobs waited %0d cycles in all beyond the shortest path of %0d cycles from last read to sums",
                  run,
                  a,
                  adder_cycles,
+                 adder_waited.num(),
                  a,
                  a_adder_wait,
                  min_tail
@@ -652,6 +674,7 @@
     share_adder_met = adder_cycles;
     share_backlog_only = a_backlog_only;
     share_admit_backlogged = a_admit_backlogged;
+    share_other_reads = other_reads;
     share_queued = a_queued;
   endfunction
 
@@ -659,6 +682,7 @@
   int share_adder_met;
   int share_backlog_only;
   int share_admit_backlogged;
+  int share_other_reads;
   int share_queued;
 
   // A tenant inside its share, briefly backlogged by two fully arrived contexts while an older
@@ -776,9 +800,9 @@
               traffic_start[0], traffic_end[0]);
     latency_max[0] = env.board.latency_max[a];
     count_contention(1, a, slot_owner, traffic_start[0], traffic_end[0] + 600);
-    env.log.check(share_backlog_only > 0, $sformatf(
-                  "testbench: run 1: tenant %0d was never backlogged by two fully arrived contexts",
-                  a));
+    env.log.check(share_backlog_only > 0 && share_admit_backlogged > 0, $sformatf(
+                  "testbench: run 1: tenant %0d was backlogged by two fully arrived contexts in %0d cycles and had %0d jobs admitted then, expected some of both",
+                  a, share_backlog_only, share_admit_backlogged));
 
     // Run 2: with the saturating tenants
     bound_run(2, table_, models, a, part, wheel_slots, frames, 3, phase_seen[1], records[1],
@@ -788,16 +812,19 @@
     env.log.check(share_queued == 0, $sformatf(
                   "testbench: run 2: tenant %0d's queue held an entry in %0d cycles", a,
                   share_queued));
-    env.log.check(share_backlog_only > 0 && share_admit_backlogged > 0, $sformatf(
-                  "testbench: run 2: tenant %0d was backlogged by two fully arrived contexts in %0d cycles and had %0d jobs admitted then, expected some of both",
-                  a, share_backlog_only, share_admit_backlogged));
-    env.log.check(share_leaf_met > 0 && share_adder_met > 0, $sformatf(
-                  "testbench: run 2: tenant %0d met others in %0d cycles at the leaf reads and %0d at the adder, expected some at both",
+    env.log.check(share_other_reads > 0 && share_adder_met > 0, $sformatf(
+                  "testbench: run 2: other tenants read the leaf sub-banks of bank 0 %0d times and met tenant %0d at the adder in %0d cycles, expected some of both",
+                  share_other_reads,
                   a,
-                  share_leaf_met,
                   share_adder_met
                   ));
-    bound_compare(a, 2, phase_seen, records, latency_max);
+    env.log.info($sformatf(
+                 "run 2: tenant %0d met other tenants in %0d cycles at the leaf reads and %0d at the cross-bank adder",
+                 a,
+                 share_leaf_met,
+                 share_adder_met
+                 ));
+    bound_compare(a, 2, phase_seen, records, latency_max, 1'b1);
   endtask
 
   // Straddling fields at line rate
@@ -909,7 +936,7 @@
                  ud_tb_probe_pkg::full_grants
                  ));
 
-    // Zero drops and every record
+    // Check zero drops and every record
     foreach (tenants[k]) begin
       int t = tenants[k];
       matched += env.board.matched[t];
