@@ -83,6 +83,10 @@ module ud_sched_context
   logic [NumContexts-1:0][OutstW-1:0] decide_inc;
   logic [NumContexts-1:0][OutstW-1:0] decide_dec;
   ctx_mask_t deciding_now;
+  logic [NumContexts-1:0][NumBanks-1:0] issue_hit;
+  logic [NumContexts-1:0][NumBanks-1:0] merge_hit;
+  logic [NumContexts-1:0][NumBanks-1:0] decide_issue_hit;
+  logic [NumContexts-1:0][NumBanks-1:0] decide_merge_hit;
   ctx_mask_t issuing_now;
   logic bad_frame;
   logic [1:0] lane_done;
@@ -91,17 +95,24 @@ module ud_sched_context
   assign lane_done[0] = lane_i[0].valid && lane_i[0].done;
   assign lane_done[1] = lane_i[1].valid && lane_i[1].done;
 
-  // Count rows in flight per context
+  // Match passes to contexts
   always_comb begin
-    inc = '0;
-    dec = '0;
-    for (int b = 0; b < NumBanks; b++) begin
-      if (issued_i[b]) begin
-        inc[issued_ctx_i[b]] = inc[issued_ctx_i[b]] + OutstW'(1);
+    for (int k = 0; k < NumContexts; k++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        issue_hit[k][b] = issued_i[b] && (issued_ctx_i[b] == CtxW'(k));
+        merge_hit[k][b] = merged_i[b] && (merged_ctx_i[b] == CtxW'(k));
+        decide_issue_hit[k][b] = issue_hit[k][b] && issued_counts_i[b];
+        decide_merge_hit[k][b] = merge_hit[k][b] && merged_counts_i[b];
       end
-      if (merged_i[b]) begin
-        dec[merged_ctx_i[b]] = dec[merged_ctx_i[b]] + OutstW'(1);
-      end
+    end
+  end
+
+  // Count rows in flight per context. Each count is a population count of its own bank hits,
+  // because a chain of increments over the banks sat on the merge input's path.
+  always_comb begin
+    for (int k = 0; k < NumContexts; k++) begin
+      inc[k] = OutstW'($countones(issue_hit[k]));
+      dec[k] = OutstW'($countones(merge_hit[k]));
     end
   end
 
@@ -122,17 +133,10 @@ module ud_sched_context
   // Count only the passes that decide a row. A full pass behind a resolved prefix pass of its row
   // is left out, so scoring need not wait for it, but it still holds the context until it merges.
   always_comb begin
-    decide_inc   = '0;
-    decide_dec   = '0;
-    deciding_now = '0;
-    for (int b = 0; b < NumBanks; b++) begin
-      if (issued_i[b] && issued_counts_i[b]) begin
-        decide_inc[issued_ctx_i[b]]   = decide_inc[issued_ctx_i[b]] + OutstW'(1);
-        deciding_now[issued_ctx_i[b]] = 1'b1;
-      end
-      if (merged_i[b] && merged_counts_i[b]) begin
-        decide_dec[merged_ctx_i[b]] = decide_dec[merged_ctx_i[b]] + OutstW'(1);
-      end
+    for (int k = 0; k < NumContexts; k++) begin
+      decide_inc[k]   = OutstW'($countones(decide_issue_hit[k]));
+      decide_dec[k]   = OutstW'($countones(decide_merge_hit[k]));
+      deciding_now[k] = |decide_issue_hit[k];
     end
   end
 

@@ -80,12 +80,14 @@ Mutant copies share one ccache with the main build. `make synth`,
 
 ## Release status
 
-This build is not yet release 1.0. Every feature is in, and no data
-corruption or hang is known. What is missing is timing closure of the
-scheduler and part of the layout: the whole top misses 2.56 ns by
-21.4 ps and the scheduler timed on its own by 165.3 ps, both on
-scheduler paths, and three of the eight units have not been laid out
-on this build's RTL. Each is listed under known issues.
+This build is not yet release 1.0. Every feature is in, drops now retire
+in per-tenant order with the records, and every host table write has a
+hard bound at the load port, so no data corruption or hang is known.
+What is missing is part of the layout and the figures listed under known
+issues: `ud_sched`, `ud_cmp`, `ud_score`, `ud_egress` and `ud_regs`
+changed in this build and have not been laid out on its RTL, and a
+tenant that uses every cycle of its share loses a cycle per forced row
+write (`claim_row_bound`).
 
 ## Measured results
 
@@ -102,11 +104,16 @@ test that `make test` runs on seed 1.
 | Isolation, alone and beside six saturating tenants, a bursting tenant and a table load | alone + 2, records identical | 23 and 24 cycles, 635 records identical | `isolation_load` |
 | Isolation with the saturating tenants' frames closing bad (644 cancels) | alone + 2, records identical | 23, 23 and 23 cycles | `dr7_isolation_bad_frame` |
 | Isolation beside forced host row writes under saturation | alone + 2, records identical | 22 and 22 cycles, 280 records identical, row writes answered 258 cycles after their W beat | `host_claim_rows` |
-| Isolation beside forced host leaf writes to a sub-bank read in every cycle | alone + 2, records identical | 22 and 22 cycles, 280 records identical, leaf writes answered 258 to 308 cycles after their W beat | `host_claim_leaves` |
+| Isolation beside forced host leaf writes to a sub-bank read in every cycle | alone + 2, records identical | 22 and 22 cycles, 280 records identical | `host_claim_leaves` |
+| Row writes while every slot owner of the bank uses every cycle with an empty queue | answered within 320 cycles of the W beat, watched tenant alone + 2 | writes answered in 258 to 320 cycles, 512 records identical, 21 cycles against 17 alone (missed, see known issues) | `claim_row_bound` |
+| Leaf writes while tenants inside their shares read the sub-bank in every cycle | answered within 318 cycles of the W beat, watched tenant alone + 2 | writes answered in 258 to 318 cycles, 512 records identical, 19 cycles against 17 alone | `claim_leaf_bound` |
+| Drops in per-tenant order: bad frames, truncations, a fault and queue overflow under gateway stalls up to 1,511 cycles | records and counted drops a prefix of the subscribed messages at every record and counter poll | 0 order violations in 1,853 polls, 1,818 records and 2,646 drops, totals equal `SUBSCRIBED` | `drop_order` |
 | Isolation of a tenant briefly backlogged by two arrived contexts, beside forced row writes at 16 of 16 phases (R4-1) | alone + 2, records identical | 21, 21 and 22 cycles, 768 records identical | `review_claim_isolation` |
 | Throughput, one tenant with 64 full rows, back-to-back 64-byte messages | zero drops | zero drops, 600 records | `throughput` |
 | Throughput, eight tenants with 256-node models | zero drops | zero drops, 9,600 records | `throughput_eight` |
 | Throughput, four tenants with 512-node models | zero drops | zero drops, 4,800 records | `throughput_four` |
+| Throughput, one tenant with 64 full rows and seven big-endian fields that straddle beats | zero drops | zero drops, 1,200 records, 424 prefix passes | `throughput_straddle` |
+| Throughput, eight tenants with 256-node models and straddling fields | zero drops | zero drops, 9,600 records, 115 prefix passes | `throughput_straddle_eight` |
 | Fairness, weights 3:3:3:3 and 1:2:3:6, mixed row fill | within 5% of weight over 10,000-message windows | within 0.01% over five windows each | `fairness_equal`, `fairness_weighted` |
 | Overload, 2,048 nodes in 106 rows per message (DR-9) | drops counted, tenant inside its share unchanged | 3,139 of 9,200 dropped and counted, 1,150 records identical to alone | `overload_partial` |
 | Prefix resolution, leading bytes that settle every compare | a beat early | 3 cycles earlier than tied bytes, with two idle cycles before the last beat | `prefix_early` |
@@ -303,33 +310,38 @@ was tried on an earlier netlist.
 Each line is a target not met, or a weakness found by a test, a proof, a
 probe or by reading the design. Every feature is built.
 
-- Timing: the whole top misses 2.56 ns by 21.4 ps at WC (`make synth`),
-  with 27 failing endpoints, all fault flags of scheduler row windows. The
-  path runs from a model setting in `ud_regs` (about 700 ps there,
-  including a buffer chain) through a tenant's prefetch load and the
-  row-table read priority to the feature-mask check of the row read. It
-  came with this build's early start for slot owners. Computing the check
-  from the stored row mask, beside the readiness test, would take the
-  check off this path, and was not done. The whole top met by 70.5 ps
-  before that change, and missed by 667.5 ps before this build.
-- Timing: `ud_sched` timed on its own misses 2.56 ns by 165.3 ps under the
-  unit constraints (`make synth`). Its worst paths start at an ingress
-  input at the 30% input budget and run through one tenant's readiness and
-  a bank arbiter into the arbiter's own registers, so readiness and
-  arbitration share one cycle. In the whole top, where the ingress drives
-  those inputs from registers, the same paths meet. A tenant timed alone
-  misses by 33.8 ps, on a path from an input through the prefetch load and
-  the row-table read priority into a row window's fault flag. Two rounds
-  of fixes were made on the scheduler (registered queue decisions, then a
-  registered window pop with a three-row window), which took the unit from
-  -2,044 ps to -165.3 ps. Closing the rest needs the grant decided a cycle
-  after readiness, which costs a cycle of latency.
-- Layout: `make pnr` has passed for five units (`ud_sched`, `ud_cmp`,
-  `ud_leafvec`, `ud_egress` and `ud_regs`). `ud_ingress`, `ud_decide`
-  and `ud_score` have no layout on this build's RTL, so a release layout
-  is still to be run. The `ud_sched` layout lacks the queue-flag output
-  added last. Fast-corner hold slack is 9.6 ps on `ud_sched` and 18 to
-  40 ps elsewhere, with no margin in the flow.
+- TIMING_PLACEHOLDER
+- Layout: `make pnr` has passed on this build's RTL for `ud_ingress` and
+  `ud_decide`, and `ud_leafvec`'s layout is of unchanged RTL. `ud_sched`,
+  `ud_cmp`, `ud_score`, `ud_egress` and `ud_regs` changed in this build
+  and have layouts of an earlier build only (see Layout), so a release
+  layout is still to be run. Fast-corner hold slack is 9.6 to 45 ps, with
+  no margin in the flow.
+- Isolation under forced row writes (`claim_row_bound`): every row write
+  is answered within the interface's 320 cycles, but when the slot owners
+  of a bank use every one of its cycles, each forced claim moves all of
+  their slots one cycle later for good. With four claims in one run the
+  watched tenant reaches 21 cycles against 17 alone, and other tenants 24
+  to 26. A single-port node memory at full use cannot take a write
+  without taking a cycle from some tenant, so the fit rule of the
+  interface asks a tenant inside its share to leave one owned slot of
+  each bank without a ready row in every 256 cycles. Restoring the
+  wheel's phase in later idle cycles would confine the loss to one busy
+  period and was not built.
+- Tokens: a dropped message passes scoring admission and its tenant's
+  output queue as a token, so a tenant's drops take admissions and
+  output-queue entries like records. A faulted tenant at a high message
+  rate fills its queue with such messages, and the ones pushed out are
+  counted in `DROP_OVERFLOW` (review row R6-6). During a gateway stall
+  the drop counters wait with the records, so they can lag `SUBSCRIBED`
+  for as long as the stall lasts.
+- Proofs: the admission-order, drop-order and drop-count jobs are
+  bounded from reset at depth 11, the egress job at depth 12 for records
+  of the open frame only, and the output retirement job at depth 16 at
+  the reduced size, for one watched queue position a run. `drop_order`
+  reads the drop counters on APB every 24 cycles a tenant and allows 8
+  cycles from a retirement to the counter, so it resolves order to that
+  interval.
 - Timing: the unit constraints give 30% of the period to inputs and 30%
   to outputs, so a path with logic on both sides of a unit boundary can
   take up to 140% of the period and still pass both unit runs. Only the
@@ -358,33 +370,11 @@ probe or by reading the design. Every feature is built.
   By reading of the design, a message that starts right after a host row
   write of any tenant is still loaded a cycle late, because a row-table
   write drops the prefetch.
-- Isolation: a tenant inside its share can count as backlogged for a few
-  cycles while two of its contexts hold fully arrived messages with rows
-  left. Host leaf claims leave such a tenant its cycles (review row
-  R4-5), and a row claim only moves its slots by one cycle, but the
-  priority at leaf reads, the cross-bank adder, decide and the output
-  still follows the full backlog flag, so such a tenant can lose its
-  priority there in those cycles. No test has shown a latency change from
-  it.
-- Host writes: the leaf claim bound counts from a request that the
-  specification does not give in port terms (review row R5-7). Row
-  commits are bounded at the ports, at most 320 cycles from the W beat to
-  the B response.
 - Egress: at full load, a bad frame's cancels exceed the output's spare
   cycles. In a probe with every tenant at its share and no pause after a
   bad frame, the cancels backed up into the output queues and tenant 7
   alone dropped 34 messages as overflow. `release_share` leaves 400 idle
   cycles after its bad frame.
-- Drop order: a drop is counted when its context is freed, so a younger
-  message of the same tenant can be scored before an older message's
-  drop is counted (`ud_formal_tenant_drop_count` fails at step 4), and a
-  drop can be counted before an older message's record leaves. The
-  specification states that the order between drop counts and records is
-  free, while the requirements ask for one decision or one counted drop
-  per message in per-tenant order.
-- Proofs: the admission-order and drop-order jobs are bounded from reset
-  at depth 11, and the egress job at depth 12 for records of the open
-  frame only. The drop-order job watches one message a run.
 - The two waived mutants are proved equivalent at the reduced size only
   (`scripts/mutant_proof.sh`, outside CI). The full-size miters did not
   finish their induction step within an hour each.
@@ -403,6 +393,3 @@ probe or by reading the design. Every feature is built.
 - At the layout size, header types 4 to 15 count as malformed, and the
   reference model's random models still assume the full size, so only
   the smoke test runs at that size.
-- `ud_sched_tenant.sv` holds 610 lines of code ahead of its checks,
-  ports and declarations included, near the house limit of about 600
-  lines of logic.
