@@ -299,7 +299,9 @@ into the output queue, as for a record.
 
 A queue entry dropped as truncated, void or faulted stays in the queue
 with its cause. It binds to a context in its turn, without its vector and
-with no rows to issue, and is offered as a token at once. An entry pushed
+with no rows to issue, and is offered as a token by the same rule as a
+dropped context, once it is the tenant's oldest unscored context and an
+output credit is free. An entry pushed
 out by an overflow counts as an overflow whether it was marked or not.
 
 Each tenant keeps a 32-bit overflow hold of entries pushed out since the
