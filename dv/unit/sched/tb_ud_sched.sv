@@ -765,7 +765,8 @@ module tb_ud_sched;
     check(
         tag.slot == m.slot[t] && int'(tag.frame_tag) == m.frame_tag && int'(tag.msg_no) == m.msg_no,
         $sformatf("tenant %0d seq %0d: wrong tag", t, tag.seq));
-    check(score_req.urgent == !queued[t], "urgent flag differs from the queue flag");
+    check(score_req.urgent == (!queued[t] && owns_slot(t)),
+          "urgent flag differs from the queue flag of a slot owner");
 
     // A token carries the first cause that applies to its message
     if (tag.token) begin
@@ -1466,5 +1467,16 @@ module tb_ud_sched;
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
+
+
+  // A tenant inside its share owns a wheel slot in some bank
+  function automatic bit owns_slot(int t);
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int i = 0; i < WheelSlots; i++) begin
+        if (wheel[b][i].valid && (int'(wheel[b][i].tenant) == t)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
 endmodule
