@@ -7,4 +7,4 @@ lint_off -rule UNUSEDSIGNAL -file "*/ud_regs_desc.sv" -match "*'wr_data_i'[31:24
 // The scheduler's backlog flags have no consumer outside ud_sched since every
 // shared stage ranks by the queue flag. The top keeps the net because the
 // testbench probe samples it.
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/ud_top.sv" -match "*'backlogged'*"
+lint_off -rule UNUSEDSIGNAL -file "*ud_top.sv" -match "*'backlogged'*"
