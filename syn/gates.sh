@@ -41,7 +41,7 @@ if verilator --binary --timing --assert -j "$jobs" --output-groups 0 --output-sp
   --timescale-override 1ps/1ps --x-initial unique --x-assign unique --top-module ud_tb_top \
   -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
-  +define+UD_LAYOUT rtl/ud_pkg.sv "$netlist" dv/gates/fake*.v dv/gates/asap7_flops.v \
+  +define+UD_LAYOUT +define+UD_GATES rtl/ud_pkg.sv "$netlist" dv/gates/fake*.v dv/gates/asap7_flops.v \
   "$cells"/asap7sc7p5t_{SIMPLE,AO,OA,INVBUF}_RVT_*.v \
   -f dv/ref/ref.f -f dv/tb/tb.f --Mdir "$out/smoke" -o Vud_tb_top >"$out/smoke_build.log" 2>&1; then
   echo "gates: running smoke seed 1"

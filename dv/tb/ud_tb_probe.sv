@@ -74,6 +74,8 @@ module ud_tb_probe
 
 endmodule
 
+// Leave the probe out of the gate-level smoke test, whose netlist has no inter-unit nets
+`ifndef UD_GATES
 bind ud_top ud_tb_probe u_probe (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -91,3 +93,4 @@ bind ud_top ud_tb_probe u_probe (
     .leaf_wr      (leaf_wr),
     .leaf_wr_ready(leaf_wr_ready)
 );
+`endif
