@@ -459,6 +459,23 @@ waiver. No cover is waived at present.
      - A commit taking effect while messages of the old model are in
        flight
      - ``cp_commit_race``
+   * - ``cp_token``
+     - A dropped message admitted to scoring as a token, for each of the
+       causes truncated, void and fault
+     - ``cp_token_truncated``, ``cp_token_void``, ``cp_token_fault``
+   * - ``cp_gap``
+     - A message admitted with overflow drops to count ahead of it
+     - ``cp_gap``
+   * - ``cp_fault_at_once``
+     - A message of a faulted tenant with nothing older outstanding,
+       counted at its start
+     - ``cp_fault_at_once``
+   * - ``cp_overflow_marked``
+     - A queue entry marked as dropped that an overflow pushes out
+     - ``cp_overflow_marked``
+   * - ``cp_marked_bind``
+     - A queue entry marked as dropped binding to a context
+     - ``cp_marked_bind``
    * - ``cp_bad_frame``
      - A frame closing bad with a record of it at every pipeline stage
      - One cover per stage, listed below
