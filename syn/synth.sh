@@ -45,14 +45,14 @@ export CHILDREN=${child_modules# }
 # Run one tool under /usr/bin/time, keeping its peak memory, and stop it above
 # MEMORY_LIMIT GiB to protect the other jobs on the machine
 timed() {
-  local stage=$1 pid rss limit=$((${MEMORY_LIMIT:-8} * 1048576))
+  local stage=$1 pid rss limit=$((${MEMORY_LIMIT:-14} * 1048576))
   shift
   /usr/bin/time -v -o "$OUT/$stage.time" "$@" &
   pid=$!
   while kill -0 $pid 2>/dev/null; do
     rss=$(ps -o rss= --ppid $pid | awk '{ total += $1 } END { print total + 0 }' || true)
     if [ "$rss" -gt "$limit" ]; then
-      echo "synth: $top $stage stopped at $((rss / 1048576)) GiB, above MEMORY_LIMIT=${MEMORY_LIMIT:-8} GiB" >&2
+      echo "synth: $top $stage stopped at $((rss / 1048576)) GiB, above MEMORY_LIMIT=${MEMORY_LIMIT:-14} GiB" >&2
       pkill -P $pid || true
     fi
     sleep 5
