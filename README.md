@@ -179,35 +179,40 @@ groups of 1,000, in 2 instead of 16 minutes.
 | Top | Size | Cells | Setup slack (ps, WC) | Hold slack (ps, BC) | Peak memory | Target |
 |---|---|---|---|---|---|---|
 | `ud_ingress` | full | 74,821 | +621.7 | +40.2 | 0.56 GiB | `make synth` |
-| `ud_sched` | full, eight tenants linked | 609,651 | -165.3 | +19.1 | 3.46 GiB | `make synth` |
-| `ud_sched_tenant` | one of eight | 68,692 | -33.8 | +38.1 | 0.63 GiB | `make synth` |
-| `ud_cmp` | full, eight banks linked | 944,611 | +612.3 | +30.8 | 4.59 GiB | `make synth` |
-| `ud_cmp_bank` | one of eight | 118,076 | +595.2 | +30.8 | 0.80 GiB | `make synth` |
-| `ud_leafvec` | full | 222,759 | +987.7 | +36.0 | 1.39 GiB | `make synth` |
-| `ud_score` | full | 86,580 | +236.1 | +38.3 | 0.62 GiB | `make synth` |
-| `ud_decide` | full | 5,075 | +412.6 | +49.6 | 0.27 GiB | `make synth` |
-| `ud_egress` | full | 94,338 | +137.9 | +36.5 | 0.59 GiB | `make synth` |
-| `ud_regs` | full | 126,045 | +770.9 | +37.3 | 0.87 GiB | `make synth` |
-| `ud_top` | full, eight units linked | 2,163,881 | -21.4 | +19.1 | 7.08 GiB | `make synth` |
+| `ud_sched` | full, eight tenants linked | 599,035 | +173.7 | +19.1 | 3.45 GiB | `make synth` |
+| `ud_sched_tenant` | one of eight | 67,295 | +88.1 | +36.9 | 0.63 GiB | `make synth` |
+| `ud_cmp` | full, eight banks linked | 943,219 | +621.3 | +30.8 | 4.58 GiB | `make synth` |
+| `ud_cmp_bank` | one of eight | 117,902 | +715.9 | +30.8 | 0.80 GiB | `make synth` |
+| `ud_leafvec` | full | 222,759 | +987.7 | +36.0 | 1.51 GiB | `make synth` |
+| `ud_score` | full | 88,008 | +233.7 | +39.0 | 0.63 GiB | `make synth` |
+| `ud_decide` | full | 5,341 | +480.3 | +48.8 | 0.27 GiB | `make synth` |
+| `ud_egress` | full | 116,035 | +45.2 | +36.5 | 0.72 GiB | `make synth` |
+| `ud_regs` | full | 126,709 | +633.2 | +36.9 | 0.87 GiB | `make synth` |
+| `ud_top` | full, eight units linked | 2,175,928 | +293.7 | +19.1 | 8.51 GiB | `make synth` |
 
 Cells are leaf instances after repair, RAM macros included, as OpenSTA
-counts them. The figures come from runs of `syn/synth.sh` with the
-arguments and in the order that `make synth` gives it (the bank and the
-tenant, then the units, then the top), each on the RTL of this build.
-The units whose RTL this build did not change (`ud_ingress`, `ud_cmp`,
-`ud_leafvec`, `ud_decide`, `ud_egress` and `ud_regs`) keep the netlists
-and figures of the previous build's run, and the scheduler, its tenant,
-the score unit and the top were synthesized again.
+counts them. Every row comes from one `make synth` run on this build's
+final RTL (`syn/synth.sh` with the arguments and in the order that
+`make synth` gives it: the bank and the tenant, then the units, then the
+top). In that run the whole top's timing at WC stopped at the memory
+limit that `syn/synth.sh` then had, 8 GiB. The limit is now 14 GiB, and
+the top was timed again alone with the same arguments, on the unit
+netlists of the same run.
 
-The whole top met 2.56 ns by 70.5 ps after this build's first timing
-change, which took the score request's slow terms (the pass counting and
-the descriptor lookup) off the path into `ud_score`, where the top had
-missed by 667.5 ps. The scheduler changes that followed, for the latency
-of closely spaced messages and for host claims, added logic on a
-scheduler input path, and the final run misses by 21.4 ps. Its 27
-failing endpoints are row-window fault flags, on a path from a model
-setting in `ud_regs` through the prefetch load and the row-table read
-priority to the feature-mask check of the row read.
+The inputs of `ud_sched` that come straight from flops of the sending
+unit take a registered input budget of 500 ps (the ingress record from
+`ud_ingress`, and the tenant settings and descriptors from `ud_regs`),
+with the reason and the driving flops named in `syn/ud.sdc`. Every other
+input keeps 30% of the period. The whole-top run fails unless each pin
+given that budget is driven by one flop of the sending unit, through
+inverters or buffers at most, and arrives within 400 ps. This build's
+timing round took the row-window fault flag off the model-setting path
+(the row window checks the feature mask registered in the cycle of the
+row read), drove the model settings of `ud_regs` from their own flops,
+kept the overflow hold of the drop order off the admission pick, and
+replaced the chained increments that counted a context's passes in
+flight with one population count per context, which took `ud_sched`
+from -64.7 ps to +173.7 ps in this build's runs.
 
 The largest parts of each unit, in generic Yosys gates before mapping
 (the `submodules_summary.txt` report that `syn/synth.sh` writes). A
@@ -220,18 +225,21 @@ windows from 25,504 to 14,304 gates. This build's three-row windows take
 |---|---|---|
 | `ud_cmp` (eight banks) | 749,943 | lanes with their field muxes 353,536, bank logic 186,728, vector muxes 138,240, leaf masks 67,328 |
 | `ud_sched`, before the row-table change | 747,661 | eight tenants 707,480 (each 88,435: row windows 25,504, queue 10,710), bank arbiters 19,288, row tables 10,212 |
-| `ud_sched`, this build | 732,687 | eight tenants 685,632 (each 85,704: row windows 14,960, queue 10,789, issue 9,237), bank arbiters 19,512, row tables 10,212 |
+| `ud_sched`, previous build | 732,687 | eight tenants 685,632 (each 85,704: row windows 14,960, queue 10,789, issue 9,237), bank arbiters 19,512, row tables 10,212 |
+| `ud_sched`, this build | 722,812 | eight tenants 675,408 (each 84,426: contexts 40,048, row windows 14,896, queue 10,574, issue 9,266), bank arbiters 19,328, row tables 10,212 |
 | `ud_leafvec` | 408,784 | leaf-vector flops and merge 405,856, finders 2,928 |
-| `ud_regs` | 107,661 | eight tenants 83,448, global registers 17,414, load port 5,834 |
+| `ud_regs` | 106,213 | eight tenants 82,000, global registers 17,414, load port 5,834 |
 | `ud_ingress` | 71,597 | field extractors 41,280, parser 30,317 |
-| `ud_egress` | 70,173 | queues and arbiter 40,061, cancels and their finders 30,112 |
-| `ud_score` | 67,629 | leaf banks 31,196, control 26,253, sums 10,148 |
-| `ud_decide` | 5,712 | control 2,601, top-two halves 2,074, merge 1,037 |
+| `ud_egress` | 80,040 | queues, arbiter and retirement 49,928, cancels and their finders 30,112 |
+| `ud_score` | 68,035 | leaf banks 31,228, control 26,584, sums 10,223 |
+| `ud_decide` | 5,788 | control 2,677, top-two halves 2,074, merge 1,037 |
 
 Each row comes from the `make synth` runs in the table above, except the
-scheduler's row before the change, which comes from the same script on
-an earlier build. In mapped cells the scheduler went from 621,507 before
-the row-table change to 594,090 after it, and is 609,651 in this build.
+scheduler's rows of earlier builds, which come from the same script on
+those builds. The egress grew because every output-queue entry now holds
+a drop token's cause and its 32-bit overflow gap. In mapped cells the
+scheduler went from 621,507 before the row-table change to 594,090 after
+it, and is 599,035 in this build.
 
 ## Layout
 
@@ -260,33 +268,33 @@ After the flow, `syn/pnr_check.py` prints each unit's figures from the
 flow's reports and fails on a missing report or figure, an unrouted net,
 a router DRC violation, or a negative slack or TNS at either corner.
 
-The table gives every unit that has passed every check of `make pnr`.
-`ud_leafvec`, `ud_egress`, `ud_regs` and `ud_cmp` passed on this build's
-RTL, and `ud_sched` on this build's scheduler RTL without the queue-flag
-output that the leaf claim added last (one output port driven by the
-tenants' existing queue flags). They ran with no hold margin and no
-change to the flow. `ud_cmp`'s detailed route was resumed from its global
-route after its first run was stopped. An earlier layout of `ud_sched`
-with a hold margin of 20 ps stopped in the clock-tree step at the
-resizer's buffer limit after 4,700 hold buffers, on input-to-register
-paths whose 5% minimum input delay is short of the clock tree's latency,
-so the flow has no margin.
+The table gives every unit that has passed every check of `make pnr`,
+with the build whose RTL it laid out. `ud_ingress` and `ud_decide` ran on
+this build's RTL, and `ud_leafvec`'s RTL has not changed since its run.
+`ud_sched`, `ud_cmp`, `ud_egress` and `ud_regs` changed in this build
+(drop tokens, the forced row claim, the output ranking and the counters),
+so their rows are of the previous build and must be run again for a
+release. `ud_score` changed too and has no layout. The earlier runs used
+no hold margin and no change to the flow. `ud_cmp`'s detailed route was
+resumed from its global route after its first run was stopped. An earlier
+layout of `ud_sched` with a hold margin of 20 ps stopped in the
+clock-tree step at the resizer's buffer limit after 4,700 hold buffers,
+on input-to-register paths whose 5% minimum input delay is short of the
+clock tree's latency, so the flow has no margin.
 
-| Unit | Cells | Cell area (µm²) | Macros | Utilization | WC setup (ps) | BC hold (ps) | WC hold (ps) | Route DRC | Unrouted nets | Run time | Peak memory |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `ud_sched` | 25,900 | 3,204 | 16 (1,634 µm²) | 38.9% | +280.1 | +9.6 | +48.8 | 0 | 0 | 98 min of steps, 4 threads | 9.75 GiB |
-| `ud_cmp` | 11,658 | 1,260 | 8 (545 µm²) | 37.7% | +758.9 | +18.1 | +39.0 | 0 | 0 | 54 min of steps, 2 to 3 threads | 4.3 GiB |
-| `ud_leafvec` | 8,430 | 1,146 | 0 | 38.5% | +1,034.3 | +37.5 | +16.8 | 0 | 0 | 45 min of steps, 3 threads | 3.58 GiB |
-| `ud_egress` | 13,886 | 1,953 | 0 | 37.2% | +490.1 | +29.9 | +36.9 | 0 | 0 | 72 min of steps, 3 threads | 5.18 GiB |
-| `ud_regs` | 19,465 | 2,453 | 0 | 40.5% | +777.8 | +39.7 | +33.5 | 0 | 0 | 91 min of steps, 3 threads | 6.44 GiB |
+| Unit | RTL | Cells | Cell area (µm²) | Macros | Utilization | WC setup (ps) | BC hold (ps) | WC hold (ps) | Route DRC | Unrouted nets | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `ud_ingress` | this build | 11,216 | 1,343 | 0 | 36.0% | +607.0 | +43.7 | +33.7 | 0 | 0 | 114 min of steps, 2 threads | 4.31 GiB |
+| `ud_decide` | this build | 5,564 | 655 | 0 | 37.1% | +536.4 | +44.0 | +31.5 | 0 | 0 | 39 min of steps, 2 threads | 3.63 GiB |
+| `ud_sched` | previous build | 25,900 | 3,204 | 16 (1,634 µm²) | 38.9% | +280.1 | +9.6 | +48.8 | 0 | 0 | 98 min of steps, 4 threads | 9.75 GiB |
+| `ud_cmp` | previous build | 11,658 | 1,260 | 8 (545 µm²) | 37.7% | +758.9 | +18.1 | +39.0 | 0 | 0 | 54 min of steps, 2 to 3 threads | 4.3 GiB |
+| `ud_leafvec` | unchanged since its run | 8,430 | 1,146 | 0 | 38.5% | +1,034.3 | +37.5 | +16.8 | 0 | 0 | 45 min of steps, 3 threads | 3.58 GiB |
+| `ud_egress` | previous build | 13,886 | 1,953 | 0 | 37.2% | +490.1 | +29.9 | +36.9 | 0 | 0 | 72 min of steps, 3 threads | 5.18 GiB |
+| `ud_regs` | previous build | 19,465 | 2,453 | 0 | 40.5% | +777.8 | +39.7 | +33.5 | 0 | 0 | 91 min of steps, 3 threads | 6.44 GiB |
 
 The run time is the sum of the flow's steps on a busy machine, and the
 peak memory is that of the detailed router, so `make pnr` runs one flow
 at a time by default.
-
-The layouts of `ud_ingress`, `ud_decide` and `ud_score` were stopped
-before routing finished, to leave memory for the CI run, so these units
-have no layout figures.
 
 `make gates` synthesizes the top at the layout size in the flow and
 checks its netlist twice. The smoke test runs in Verilator with the
@@ -300,17 +308,23 @@ cycles after it. The fakeram and fakeregfile macros use the models in
 `dv/gates` in both runs.
 
 `make gates` passed on this build's final RTL, whose layout-size
-netlist has 97,847 cells. The smoke test matched its 8 records, and the
-reset check found every control output known in each checked cycle. With
-the reset held high instead, the same check fails in every cycle, which
-was tried on an earlier netlist.
+netlist has 101,239 cells. The smoke test matched its 8 records, and the
+reset check found every control output known in each checked cycle. Its
+first run stopped at the smoke build, because the testbench's net probe
+was bound into the netlist, which has no inter-unit nets. The probe is
+now left out of the gate-level build, and `syn/gates.sh` was run again
+on the same netlist. With the reset held high instead, the same reset
+check fails in every cycle, which was tried on an earlier netlist.
 
 ## Known issues
 
 Each line is a target not met, or a weakness found by a test, a proof, a
 probe or by reading the design. Every feature is built.
 
-- TIMING_PLACEHOLDER
+- Timing: every unit and the whole top meet 2.56 ns in `make synth`, but
+  `ud_egress` only by 45.2 ps, because every output-queue entry now
+  carries a 32-bit overflow gap. The layout of `ud_egress` on this RTL
+  has not been run.
 - Layout: `make pnr` has passed on this build's RTL for `ud_ingress` and
   `ud_decide`, and `ud_leafvec`'s layout is of unchanged RTL. `ud_sched`,
   `ud_cmp`, `ud_score`, `ud_egress` and `ud_regs` changed in this build
