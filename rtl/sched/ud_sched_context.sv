@@ -117,17 +117,9 @@ module ud_sched_context
   end
 
   // Flag a pass being presented, because the count is the longer path to the token offer
-  always_comb begin
-    issuing_now = '0;
-    for (int b = 0; b < NumBanks; b++) begin
-      if (issued_i[b]) begin
-        issuing_now[issued_ctx_i[b]] = 1'b1;
-      end
-    end
-  end
-
   for (genvar k = 0; k < NumContexts; k++) begin : g_settled
-    assign settled_o[k] = (outstanding_q[k] == '0) && !issuing_now[k];
+    assign issuing_now[k] = |issue_hit[k];
+    assign settled_o[k]   = (outstanding_q[k] == '0) && !issuing_now[k];
   end
 
   // Count only the passes that decide a row. A full pass behind a resolved prefix pass of its row
