@@ -470,6 +470,10 @@ waiver. No cover is waived at present.
      - A message of a faulted tenant with nothing older outstanding,
        counted at its start
      - ``cp_fault_at_once``
+   * - ``cp_leaf_fault_pair``
+     - Leaf faults of two tenants in one cycle, one of them held for a
+       later cycle
+     - ``cp_leaf_fault_pair``, ``cp_leaf_fault_held``
    * - ``cp_overflow_marked``
      - A queue entry marked as dropped that an overflow pushes out
      - ``cp_overflow_marked``

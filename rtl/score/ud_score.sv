@@ -101,8 +101,6 @@ module ud_score
   logic         [  NumBanks-1:0][NumSubBanks-1:0][      JobW-1:0]            busy_job;
   ud_fault_t    [  NumBanks-1:0][NumSubBanks-1:0]                            bank_fault;
   logic         [  NumBanks-1:0][    NumJobs-1:0][NumClasses-1:0][PartW-1:0] bank_part;
-  ud_fault_t                                                                 fault_d;
-  ud_fault_t                                                                 fault_q;
 
   // Completion
   logic         [   NumJobs-1:0]                                             in_exit;
@@ -500,27 +498,13 @@ module ud_score
     );
   end
 
-  // Report the first leaf fault of the cycle
-  always_comb begin
-    fault_d = '0;
-    for (int b = NumBanks - 1; b >= 0; b--) begin
-      for (int h = NumSubBanks - 1; h >= 0; h--) begin
-        if (bank_fault[b][h].valid) begin
-          fault_d = bank_fault[b][h];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_q <= '0;
-    end else begin
-      fault_q <= fault_d;
-    end
-  end
-
-  assign fault_o = fault_q;
+  // Report leaf faults, one tenant a cycle
+  ud_score_fault u_fault (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .fault_i(bank_fault),
+      .fault_o(fault_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Host leaf writes
