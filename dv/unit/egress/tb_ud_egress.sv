@@ -482,6 +482,64 @@ module tb_ud_egress;
     end_test();
   endtask
 
+  // Count the stream beats taken over some cycles, the monitor checking each retirement
+  task automatic count_beats(input int cycles, output int beats);
+    beats = 0;
+    repeat (cycles) begin
+      if (tvalid && tready && !tuser[CancelBit]) beats++;
+      @(negedge clk);
+    end
+  endtask
+
+  // A record waits at the head with nothing stored behind it, and leaves once sent or dropped
+  task automatic test_lone_head();
+    int beats;
+    begin_test("lone_head", 0);
+    apply_reset();
+
+    // Stall a record at the head behind the one in the output register
+    @(negedge clk);
+    write_entry(0, 1'b0);
+    @(negedge clk);
+    write_entry(0, 1'b0);
+    @(negedge clk);
+    dec = '0;
+    repeat (3) @(negedge clk);
+    check(tvalid && (pending[0].size() == 1), $sformatf(
+          "tenant 0 holds %0d entries behind its stalled record, expected 1", pending[0].size()));
+
+    // Send both, then nothing more
+    tready = 1'b1;
+    count_beats(12, beats);
+    $display("[%0t]   %0d beats after the output moved", $time, beats);
+    check(beats == 2, $sformatf("%0d beats for 2 records written", beats));
+    check(pending[0].size() == 0, "tenant 0 record at the head was not sent");
+    check(!tvalid, "stream still valid with every record sent");
+
+    // Stall another record at the head, then fault the tenant so that it drops there
+    tready = 1'b0;
+    write_entry(0, 1'b0);
+    @(negedge clk);
+    write_entry(0, 1'b0);
+    @(negedge clk);
+    dec = '0;
+    repeat (2) @(negedge clk);
+    tenant_cfg[0].faulted = 1'b1;
+    repeat (6) @(negedge clk);
+    check(pending[0].size() == 0, $sformatf(
+          "tenant 0 holds %0d entries after its head dropped, expected none", pending[0].size()));
+    tenant_cfg[0].faulted = 1'b0;
+    tready = 1'b1;
+    count_beats(12, beats);
+    $display("[%0t]   %0d beats after the drop", $time, beats);
+    check(beats == 1, $sformatf("%0d beats for 1 record left to send", beats));
+    check(credits[0] == OutDepth, $sformatf(
+          "tenant 0 holds %0d credits, expected %0d", credits[0], OutDepth));
+    drain();
+    report_totals();
+    end_test();
+  endtask
+
   task automatic test_random(input string name, input int unsigned seed, input int tokens,
                              input int ready, input int bad, input int faults, input int cycles);
     begin_test(name, seed);
@@ -515,6 +573,7 @@ module tb_ud_egress;
   initial begin
     for (int t = 0; t < NumTenants; t++) tenant_cfg[t] = '0;
     test_tokens_stalled();
+    test_lone_head();
     test_random("mixed", 1, 30, 70, 0, 0, 6000);
     test_random("mixed", 2, 60, 40, 0, 0, 6000);
     test_random("bad_frames", 3, 30, 60, 40, 0, 6000);
