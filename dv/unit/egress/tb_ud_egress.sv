@@ -26,12 +26,12 @@ module tb_ud_egress;
   logic                             clk = 1'b0;
   logic                             rst_n = 1'b0;
   ud_dec_t                          dec = '0;
-  ud_tenant_cfg_t                   tenant_cfg       [NumTenants];
+  ud_tenant_cfg_t                   tenant_cfg     [NumTenants];
   ud_frame_t                        frame = '0;
   logic            [NumTenants-1:0] queued = '0;
   ud_release_t                      release_ctx;
   logic            [NumTenants-1:0] out_credit;
-  ud_egress_evt_t                   evt              [NumTenants];
+  ud_egress_evt_t                   evt            [NumTenants];
   logic                             tvalid;
   logic                             tready = 1'b0;
   logic            [      DecW-1:0] tdata;
@@ -40,22 +40,22 @@ module tb_ud_egress;
   logic            [  DecDestW-1:0] tdest;
 
   // Bench state
-  entry_t                           pending          [NumTenants]                   [$];
-  sent_t                            open_sent        [NumTenants]                   [$];
-  sent_t                            to_cancel        [NumTenants]                   [$];
-  int                               credits          [NumTenants];
-  logic            [   RecSeqW-1:0] next_seq         [NumTenants];
-  logic            [    MsgNoW-1:0] msg_no           [NumTenants];
-  logic            [ FrameTagW-1:0] write_tag        [NumTenants];
+  entry_t                           pending        [NumTenants]                   [$];
+  sent_t                            open_sent      [NumTenants]                   [$];
+  sent_t                            to_cancel      [NumTenants]                   [$];
+  int                               credits        [NumTenants];
+  logic            [   RecSeqW-1:0] next_seq       [NumTenants];
+  logic            [    MsgNoW-1:0] msg_no         [NumTenants];
+  logic            [ FrameTagW-1:0] write_tag      [NumTenants];
   logic            [ FrameTagW-1:0] open_tag;
   logic            [ FrameTagW-1:0] open_tag_last;
   logic                             closing_last;
-  bit                               bad_tag          [logic        [FrameTagW-1:0]];
+  bit                               bad_tag        [logic        [FrameTagW-1:0]];
   logic            [NumTenants-1:0] faulted_last;
-  longint unsigned                  written          [NumTenants];
-  longint unsigned                  retired          [NumTenants];
-  longint unsigned                  gap_written      [NumTenants];
-  longint unsigned                  gap_counted      [NumTenants];
+  longint unsigned                  written        [NumTenants];
+  longint unsigned                  retired        [NumTenants];
+  longint unsigned                  gap_written    [NumTenants];
+  longint unsigned                  gap_counted    [NumTenants];
   longint unsigned                  tokens_retired;
   longint unsigned                  decisions;
   longint unsigned                  cancels;
@@ -68,12 +68,6 @@ module tb_ud_egress;
   int                               bad_percent;
   int                               fault_percent;
   bit                               writing;
-
-  string                            test_name;
-  int unsigned                      test_seed;
-  int                               test_errors;
-  int                               tests_passed = 0;
-  int                               tests_failed = 0;
 
   always #(Period / 2) clk = !clk;
 
@@ -100,32 +94,7 @@ module tb_ud_egress;
   // ---------------------------------------------------------------------------
   // Reporting
 
-  task automatic begin_test(input string name, input int unsigned seed);
-    test_name   = name;
-    test_seed   = seed;
-    test_errors = 0;
-    $display("[%0t] %s seed %0d: running", $time, name, seed);
-  endtask
-
-  // Print a failure without the time, so that the test runner finds the case name
-  task automatic end_test();
-    if (test_errors == 0) begin
-      tests_passed++;
-      $display("[%0t] %s seed %0d: pass", $time, test_name, test_seed);
-    end else begin
-      tests_failed++;
-      $display("test %s: FAIL with %0d errors on seed %0d", test_name, test_errors, test_seed);
-    end
-  endtask
-
-  function automatic void check(input bit condition, input string message);
-    if (!condition) begin
-      test_errors++;
-      if (test_errors <= 12) begin
-        $display("[%0t]   error in %s: %s", $time, test_name, message);
-      end
-    end
-  endfunction
+  `include "ud_unit_check.svh"
 
   // ---------------------------------------------------------------------------
   // Expected retirement, checked against the entry at the front of the tenant's queue
@@ -578,16 +547,9 @@ module tb_ud_egress;
     test_random("mixed", 2, 60, 40, 0, 0, 6000);
     test_random("bad_frames", 3, 30, 60, 40, 0, 6000);
     test_random("faults", 4, 30, 60, 20, 5, 6000);
-    $display("%0d passed, %0d failed", tests_passed, tests_failed);
-    $finish(0);
+    finish_tests();
   end
 
-  // Watchdog
-  initial begin
-    #(Period * 200_000);
-    $display("[%0t] tb_ud_egress: watchdog expired", $time);
-    $display("%0d passed, %0d failed", tests_passed, tests_failed + 1);
-    $finish(0);
-  end
+  initial watchdog("tb_ud_egress", 200_000);
 
 endmodule

@@ -167,35 +167,7 @@ module tb_ud_regs;
   );
 
   // Test bookkeeping
-  int tests_passed = 0;
-  int tests_failed = 0;
-  int test_errors = 0;
-  string test_name;
-
-  task automatic begin_test(input string name);
-    test_name   = name;
-    test_errors = 0;
-    $display("[%0t] %s: running", $time, name);
-  endtask
-
-  task automatic end_test();
-    if (test_errors == 0) begin
-      tests_passed++;
-      $display("[%0t] %s: pass", $time, test_name);
-    end else begin
-      tests_failed++;
-      $display("[%0t] %s: FAIL with %0d errors", $time, test_name, test_errors);
-    end
-  endtask
-
-  function automatic void check(input bit condition, input string message);
-    if (!condition) begin
-      test_errors++;
-      if (test_errors <= 12) begin
-        $display("  error in %s: %s", test_name, message);
-      end
-    end
-  endfunction
+  `include "ud_unit_check.svh"
 
   // Register map from the specification
   function automatic access_e reg_access(input int unsigned byte_addr, output logic [31:0] mask);
@@ -1707,16 +1679,9 @@ module tb_ud_regs;
     test_load_tree_leaf();
     test_load_refused();
     test_load_reset();
-    $display("%0d passed, %0d failed", tests_passed, tests_failed);
-    $finish(0);
+    finish_tests();
   end
 
-  // Watchdog
-  initial begin
-    #(Period * 3_000_000);
-    $display("[%0t] tb_ud_regs: watchdog expired", $time);
-    $display("%0d passed, %0d failed", tests_passed, tests_failed + 1);
-    $finish(0);
-  end
+  initial watchdog("tb_ud_regs", 3_000_000);
 
 endmodule
