@@ -21,12 +21,14 @@ synchronized.
 
 While ``rst_n`` is low, every output is held at its reset value:
 ``dec_tvalid``, ``apb_pready``, ``apb_pslverr``, ``load_awready``,
-``load_wready``, ``load_bvalid`` and ``irq`` are low. No port accepts a
+``load_wready``, ``load_bvalid`` and ``irq`` are low. Every other output
+is zero, apart from ``dec_tlast``, which is always high. No port accepts a
 transfer while the block is in reset. Feed beats presented during reset
 are ignored.
 
 Reset clears every control register, counter, queue, context, field-table
-entry, descriptor, partition and wheel entry to zero. Node rows, row
+entry, descriptor, partition and wheel entry to zero. The one exception is
+the active slot of every tenant, which reads 1 (see `Commit`_). Node rows, row
 headers, tree-table entries and leaf words are not cleared, so you must
 reload every table before you enable a tenant after a reset. The staging
 buffer (see `Table load port`_) is cleared to invalid lanes.
@@ -34,8 +36,12 @@ buffer (see `Table load port`_) is cleared to invalid lanes.
 After reset the message parser is out of frame. It ignores every feed beat
 up to and including the next beat with ``feed_tlast`` set, and parses from
 the beat after it. A frame in progress when reset is released is
-therefore discarded without being counted. The first cycle after reset
-accepts an APB or AXI transfer as usual.
+therefore discarded without being counted. In the first cycle after
+reset ``apb_pready`` and ``load_awready`` are high, while ``dec_tvalid``,
+``load_wready``, ``load_bvalid`` and ``irq`` are still low. That cycle
+takes an APB setup phase or an AXI write address as usual. An APB access
+phase in that cycle whose setup phase fell in reset is refused (see
+`Write protection`_).
 
 Ports
 -----
@@ -395,6 +401,10 @@ message that is dropped retires when it reaches the head, whatever the
 output stream is doing, and steps the drop counter of its cause. A record
 that reaches the head after its frame closed bad or while its tenant is
 faulted is dropped there, and counted in ``DROP_FAULT`` if both apply.
+A message dropped before it reaches the head keeps the first cause that
+applied to it. A truncation and a bad close in the same cycle count as
+truncated, a bad close and a fault in the same cycle count as void, and a
+fault never replaces an earlier cause.
 Messages dropped because the tenant's feature-vector queue was full are
 counted in ``DROP_OVERFLOW`` when the next message to leave that queue
 for a context retires, in the same update as that message's own count,
@@ -404,6 +414,13 @@ of the tenant's subscribed messages in sequence order, apart from the
 overflow drops behind the last retired message. A message that starts
 while its tenant is faulted and has no earlier message outstanding is
 counted in ``DROP_FAULT`` at once.
+
+Each tenant's output queue holds 16 entries, one for each record or
+dropped message. A message is admitted to scoring only while its tenant
+has a free entry, so the output queue never overflows. While
+``dec_tready`` is low, a tenant's work backs up into its contexts and its
+feature-vector queue, and any overflow drops that follow are the tenant's
+own.
 
 Decision records
 ~~~~~~~~~~~~~~~~
@@ -643,7 +660,9 @@ Host writes
 ~~~~~~~~~~~
 
 Host writes into node rows and leaf words take cycles that their memory
-would otherwise spend idle, at most one cycle in 64 of a memory.
+would otherwise spend idle. A bank's node rows take at most one write in
+64 cycles. A leaf sub-bank takes a write in any cycle in which it reads no
+leaf, and the leaf claims described below are at least 64 cycles apart.
 
 A row write waits for a cycle in which its bank grants no row. Once the
 spacing allows the write, it counts the cycles that the bank spends on
@@ -688,6 +707,10 @@ beat in between.
      - The previous leaf write's claim left up to 60 cycles of spacing
        after the port took this beat. The write then loses 256 cycles to
        reads and is taken by its claim.
+   * - Staging lane, tree entry or refused beat
+     - 1
+     - 1
+     - These writes never wait.
 
 Other shared stages
 ~~~~~~~~~~~~~~~~~~~
@@ -700,7 +723,8 @@ order the adder sends them. At scoring admission the same holds for tenants that
 slots, and tenants without slots are admitted in age order. At the output, a tenant goes first when its
 feature-vector queue is empty, it has no cancels to send and at most one entry waits in its output queue,
 in round robin among such tenants. The others share the remaining cycles
-by weighted round robin with ``OUT_WEIGHT`` records a round. Collisions
+by weighted round robin with ``OUT_WEIGHT`` records a round (a weight of
+0 counts as 1). Collisions
 between tenants that all go first are possible and lie outside the
 isolation target.
 
@@ -714,7 +738,9 @@ neither held nor charged by the bucket.
 Registers
 ---------
 
-The APB registers are 32 bits wide. Reads of write-only bits return zero.
+The APB registers are 32 bits wide. A read returns the value that the
+register held in the cycle of its setup phase. Reads of write-only bits
+return zero.
 An access to an address not listed here completes with ``pslverr`` high,
 and a write there has no effect. Writes to read-only registers complete
 with ``pslverr`` high and no effect. Reset values are zero unless given.
@@ -776,8 +802,8 @@ Global registers
      - RW
      - Field-table entry, bits 12:0 as in `Fields and comparison keys`_
 
-Counters are 32 bits and wrap. ``irq`` is high while ``IRQ_STATUS &
-IRQ_MASK`` is not zero.
+Counters are 32 bits and wrap. ``irq`` is registered. It is high in the
+cycle after one in which ``IRQ_STATUS & IRQ_MASK`` is not zero.
 
 Tenant registers
 ~~~~~~~~~~~~~~~~
@@ -800,7 +826,7 @@ Tenant *t* has a block at 0x2000 + 0x400·\ *t*. Offsets:
      - RO
      - Bit 0 model valid, bit 1 active slot, bit 2 commit pending, bit 3
        slot 0 drained, bit 4 slot 1 drained, bits 10:8 result of the last
-       commit (0 accepted)
+       commit (0 accepted). Reset value 0x0000_001A.
    * - 0x008
      - ``COMMIT``
      - WO
@@ -931,6 +957,13 @@ Some writes are refused with ``pslverr`` high and have no effect:
   type *y*;
 * an APB access whose setup phase fell in reset.
 
+The field-table test sees the feed two cycles late. Take the cycle of
+the write's access phase as *A*. The write is refused when a message of
+type *y* had bytes in a beat taken in cycle *A*\ -2, or was in progress
+after the last beat taken up to that cycle. A message whose type byte arrives with the beat taken
+in cycle *A*\ -1 does not refuse the write and copies the entry as it was
+before the write. One whose type byte arrives later copies the new entry.
+
 Faults
 ~~~~~~
 
@@ -980,7 +1013,8 @@ ready still faults.
 Writing 1 to ``FAULT`` bit 31 clears the cause and ``FAULT_ADDR`` too. A
 fault that arrives in the cycle of the clear is latched. When several
 faults of one tenant arrive in one cycle, the one from the lowest source
-wins. ``irq`` follows ``IRQ_STATUS & IRQ_MASK`` one cycle later.
+wins. The sources rank in this order: the comparator banks 0 to 7,
+then the scheduler (cause 4 of a row's feature mask), then the leaf reads.
 
 Commit
 ~~~~~~
@@ -993,6 +1027,13 @@ where the shadow slot becomes active and the old active slot becomes the
 shadow. A message that started before that start finishes on the old
 model. With no message starts, a commit stays pending. Writing ``COMMIT``
 while a commit is pending has no further effect.
+
+In port terms, take the cycle of the ``COMMIT`` write's access phase as
+*A*. A message whose type byte arrives with a feed beat taken in cycle
+*A*\ -2 or earlier starts on the old model. The first message whose type
+byte arrives with a beat taken in cycle *A*\ -1 or later makes the
+commit active and runs on the new model. A ``CTRL`` write takes effect
+for subscriptions at the same boundary.
 
 A commit is checked when ``COMMIT`` is written. A rejected commit leaves
 the active model in force, sets the tenant's ``IRQ_STATUS`` bit until the
@@ -1031,7 +1072,10 @@ one table entry at its address. A beat with ``wstrb`` other than 0xFF, an
 is not a multiple of eight, or an address outside the map below is
 refused: it writes nothing, and the burst's response is SLVERR. Otherwise
 the response is OKAY. The port has one outstanding burst and answers
-bursts in order. The B response of a burst is held until every row and
+bursts in order. ``load_wready`` stays low until the burst's address has
+been taken, and ``load_awready`` stays low from then until the burst's
+response has been accepted. The burst ends with the beat that has
+``wlast`` set, which must agree with ``awlen``. The B response of a burst is held until every row and
 leaf write of the burst has reached its memory, so a ``COMMIT`` written
 after the response never overtakes a table write.
 
