@@ -34,22 +34,26 @@ Units
      - Frame and message parsing, field extraction into comparison keys,
        landed masks and known-byte counts, truncation, frame close
    * - ``ud_sched``
-     - Subscriptions, contexts and feature-vector queues, the issuing
+     - Subscriptions, four contexts and a 16-entry feature-vector queue
+       per tenant, the issuing
        context, row pointers and readiness, per-bank arbitration
        (``ud_sched_bank``), completion and scoring admission
    * - ``ud_cmp``
      - Eight banks of 32 rows by 32 lanes, partition check, operand
-       select, compare, clear-mask decode and four-tree merge
+       select, compare, clear-mask decode and four-tree merge, host row
+       writes and their claims
    * - ``ud_leafvec``
      - Leaf vectors per tree and context, exit-leaf finders
    * - ``ud_score``
-     - Leaf fetch from two sub-banks per bank, per-bank partial sums,
-       cross-bank adder tree, base scores and saturation
+     - Four scoring jobs, leaf fetch from two sub-banks per bank, host
+       leaf writes and their claims, per-bank partial sums, cross-bank
+       adder tree, base scores and saturation
    * - ``ud_decide``
      - Compare-and-swap network for the top two classes, margin, fire
        rule, record build
    * - ``ud_egress``
-     - Per-tenant output queues, arbiter, output register
+     - Per-tenant output queues of 16 entries, sent bitmaps and cancels
+       (``ud_egress_cancel``), token buckets, arbiter, output register
    * - ``ud_regs``
      - APB registers, AXI load port, descriptors, commit, counters, faults
 
@@ -157,9 +161,10 @@ other tenant, a message bound while another context still holds a port
 is loaded in the next cycle, and its first row is granted two cycles
 after the bind at the earliest. These tenants do not get the early start
 because they are served by deficit round robin, where it only reorders
-grants. In the unit ``line_rate`` run on seed 3115 it cost the lagging
-tenant 15 overflow drops. The ``bubble_one_beat`` unit test, whose tenant
-owns no slots, shows the delay.
+grants. In the ``line_rate`` run of ``test-sched`` on seed 3115 (``make
+test``) it cost the lagging tenant 15 overflow drops. The
+``bubble_one_beat`` unit test, whose tenant owns no slots, shows the
+delay.
 
 A context that ends without finishing (dropped as truncated, void or
 faulted) issues no further rows but stays allocated. It leaves as a token
@@ -418,7 +423,8 @@ on the last referenced beat, with four trees per bank.
      - 24
 
 Without a claim the record is presented in cycle 23, one cycle inside the
-24-cycle target, as the ``latency`` test measures. A row settled by its
+24-cycle target, as the top-level ``latency`` test of ``make test``
+measures. A row settled by its
 prefix pass finishes one cycle earlier than its full pass would.
 
 A forced row claim stops the wheel of one bank for one cycle, so a
@@ -426,17 +432,18 @@ message whose rows are waiting for or being granted in that bank gets
 its remaining grants there, and its record, one cycle later. The other
 banks are not affected. Forced claims of the whole block are at least
 256 cycles apart, because the load port holds one table write at a time
-and every claim follows a wait of 255 lost cycles of its own write. A
+and every claim, row or leaf, follows at least 254 lost cycles of its own
+write. A
 message takes far fewer cycles than that, so it meets at most one claim,
 and its latency stays within the target and at most one cycle above the
 tenant's worst case alone. A message that arrives after a claim finds
 the bank's wheel at another phase. Its latency is then that of the
 tenant alone at that phase, which can differ from a run alone at the
-original phase by more than one cycle either way. In
-``review_claim_isolation`` one record came 3 cycles later than its
-counterpart alone, while the worst case rose from 21 to 22 cycles, and
-``isolation_seven``, with a table load beside seven saturating tenants,
-measured 24 cycles against 23 alone.
+original phase by more than one cycle either way. In the top-level
+tests of ``make test``, ``review_claim_isolation`` had one record 3
+cycles later than its counterpart alone, while the worst case rose from
+21 to 22 cycles, and ``isolation_seven``, with a table load beside seven
+saturating tenants, measured 24 cycles against 23 alone.
 
 This needs one condition beyond the usual fit. The cycle that a claim
 moves must have been made up before the next claim of the block, so in
