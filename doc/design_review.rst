@@ -9,8 +9,8 @@ under R3. A review of the scheduler's timing change raised four, listed
 under R4, a review of the closure changes seven, listed under R5, and a
 review of the drop order and host-write changes eight, listed under R6.
 Each row gives the failing case, its severity, the fix or the
-reason for none, and the test that covers it. A test that has not been
-written yet is marked as such, and its case is listed in the test plan.
+reason for none, and the test that covers it. A row whose case has no
+test yet says so.
 
 First review
 ------------
@@ -139,8 +139,8 @@ Second review
      - Data corruption
      - Fixed. A tenant holds its next issuing-context switch while a
        grant on the port it would reuse is less than two cycles old. An
-       assertion in the scheduler checks in every run that a granted row
-       reads its own context's vector.
+       assertion in the scheduler (``a_port_operand``) checks in every run
+       that a granted row reads its own context's vector.
      - ``test-sched``, and the port assertion in every top-level test
    * - R2-2
      - A message dropped as truncated frees its context while its rows
@@ -218,7 +218,8 @@ specification only.
        owner with a ready row, adding eight cycles to it.
      - Isolation breach
      - Fixed. A claimed cycle holds only grants to backlogged tenants, and the
-       claim stays up until the write.
+       claim stays up until the write. This fix was later replaced by the
+       one-cycle claim of R5-6.
      - ``host_claim_rows`` (row commits that wait 256 cycles),
        ``isolation_load`` and ``host_load`` (table loads under traffic)
    * - R3-4
@@ -290,12 +291,14 @@ specification only.
      - Hang
      - Fixed. A leaf write takes any cycle its RAM reads no leaf, and after
        waiting holds back only a tree that backlogged tenants alone need, at
-       most once in 64 cycles.
+       most once in 64 cycles. The host-write change reviewed under R6
+       replaced the condition on backlog, and the claim now holds the read
+       whichever tenant it belongs to.
      - Assertions in ``ud_score``, and a probe of 200,000 cycles with up to
        eight saturating tenants that is not in the suite.
        ``host_claim_leaves`` reads a sub-bank in every cycle beside three
-       backlogged tenants and reaches the forced claim, whose write is
-       answered 258 cycles after its W beat.
+       backlogged tenants and reaches the forced claim, whose write was
+       answered 258 cycles after its W beat in ``make test``.
    * - R3-13
      - A field of the feature mask that no node tests is cut off, yet the
        context finishes and its record goes out, or not, depending on other
@@ -359,14 +362,17 @@ decision, one cycle before ``grant_o`` is valid.
        two-context clause still counts for deficit round robin. The
        scheduler bench shows owners granted under claims, and
        ``review_claim_isolation`` now puts forced row commits at 12 of the
-       16 phases of the case, where the tenant keeps 21 cycles against 21
-       alone (25 before the fix) with its 768 records identical. The
+       16 phases of the case, where the tenant kept 21 cycles against 21
+       alone (25 before the fix) with its 768 records identical in ``make
+       test``. The
        specification's claim
        bound now holds while the queue of every slot owner of the bank
        holds an entry. Leaf-write claims follow the same rule (R4-5). The
        priority at the shared stages still reads the full backlog flag and
        remains open, so such a tenant can lose its priority at leaf reads
-       and at the output in the same cycles.
+       and at the output in the same cycles. The row claim of this fix was
+       later replaced by the one-cycle claim of R5-6, which takes the cycle
+       whichever tenant would have had it.
      - ``claim_owner`` (``test-sched``), ``host_claim_rows``,
        ``review_claim_isolation`` (top level)
    * - R4-2
@@ -399,9 +405,9 @@ decision, one cycle before ``grant_o`` is valid.
        backlogged now keeps the model's first rows prefetched on its free
        younger port whenever no context waits for it, and issues such a
        message in its bind cycle. ``review_load_window`` now measures 23
-       cycles. The same prefetch for every tenant also passed
-       ``bubble_one_beat``, but gave tenant 1 15 overflow drops in the unit
-       ``line_rate`` run on seed 3115, where every bank went without a grant
+       cycles in ``make test``. The same prefetch for every tenant also passed
+       ``bubble_one_beat``, but gave tenant 1 15 overflow drops in the
+       ``line_rate`` run of ``test-sched`` on seed 3115 (``make test``), where every bank went without a grant
        in 86 to 88 cycles of the feed instead of 64 or 65. A load in the bind
        cycle instead, one cycle later than the prefetch, gave 10 drops. The
        read priority alone leaves that run as it was, so the drops come from
@@ -463,12 +469,15 @@ decision, one cycle before ``grant_o`` is valid.
        trees read can then hold A's read there and delay A's record by a
        cycle against the tenant alone.
      - Isolation breach
-     - Fixed. A leaf-write claim in ``ud_score`` holds a read only when
-       every job and request that needs the target sub-bank is not urgent
-       and belongs to a tenant whose queue holds an entry. ``ud_sched``
-       passes the tenants' queue flags to ``ud_score`` through the top.
-       The assertion ``a_claim_queued_only`` checks the tenant of every
-       held read. No test has been shown to reach the case.
+     - Fixed at first by a leaf-write claim that held a read only when
+       every job and request that needs the target sub-bank was not urgent
+       and belonged to a tenant whose queue held an entry, checked by an
+       assertion on the tenant of every held read. The host-write change
+       reviewed under R6 removed that condition, its queue flags and its
+       assertion. The claim now holds the read whichever tenant it
+       belongs to, at most once in 64 cycles, so A's record can be one
+       cycle later than alone, which the isolation target allows. No test
+       has been shown to reach the case.
      - ``host_claim_leaves`` (top level, passes, but not shown to reach
        this case)
 
