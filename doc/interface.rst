@@ -413,7 +413,10 @@ step two cycles after the retirement, so at any time they cover a prefix
 of the tenant's subscribed messages in sequence order, apart from the
 overflow drops behind the last retired message. A message that starts
 while its tenant is faulted and has no earlier message outstanding is
-counted in ``DROP_FAULT`` at once.
+counted in ``DROP_FAULT`` at once. Take the cycle in which the beat
+carrying the message's type byte is taken as *X*. ``SUBSCRIBED``, and
+``DROP_FAULT`` for a message counted at once, include the message from
+cycle *X*\ +5 on.
 
 Each tenant's output queue holds 16 entries, one for each record or
 dropped message. A message is admitted to scoring only while its tenant
@@ -1060,7 +1063,9 @@ several reasons apply, the lowest code is reported.
      - The shadow slot still has messages in flight
 
 Leaf words are checked at run time only, because the commit check does
-not read the tree table.
+not read the tree table. The check does not test ``nout`` either. A
+``nout`` outside 1 to 8 is accepted, and the records it gives are not
+defined.
 
 Table load port
 ---------------
