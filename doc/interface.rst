@@ -27,10 +27,10 @@ transfer while the block is in reset. Feed beats presented during reset
 are ignored.
 
 Reset clears every control register, counter, queue, context, field-table
-entry, descriptor, partition and wheel entry to zero. The one exception is
-the active slot of every tenant, which reads 1 (see `Commit`_). Node rows, row
-headers, tree-table entries and leaf words are not cleared, so you must
-reload every table before you enable a tenant after a reset. The staging
+entry, descriptor, partition and wheel entry to zero. The one exception
+is the active slot of every tenant, which reads 1 (see `Commit`_). Node
+rows, row headers, tree-table entries and leaf words are not cleared, so
+you must reload every table before you enable a tenant after a reset. The staging
 buffer (see `Table load port`_) is cleared to invalid lanes.
 
 After reset the message parser is out of frame. It ignores every feed beat
@@ -963,9 +963,10 @@ Some writes are refused with ``pslverr`` high and have no effect:
 The field-table test sees the feed two cycles late. Take the cycle of
 the write's access phase as *A*. The write is refused when a message of
 type *y* had bytes in a beat taken in cycle *A*\ -2, or was in progress
-after the last beat taken up to that cycle. A message whose type byte arrives with the beat taken
-in cycle *A*\ -1 does not refuse the write and copies the entry as it was
-before the write. One whose type byte arrives later copies the new entry.
+after the last beat taken up to that cycle. A message whose type byte
+arrives with the beat taken in cycle *A*\ -1 does not refuse the write
+and copies the entry as it was before the write. One whose type byte
+arrives later copies the new entry.
 
 Faults
 ~~~~~~
@@ -1080,9 +1081,10 @@ the response is OKAY. The port has one outstanding burst and answers
 bursts in order. ``load_wready`` stays low until the burst's address has
 been taken, and ``load_awready`` stays low from then until the burst's
 response has been accepted. The burst ends with the beat that has
-``wlast`` set, which must agree with ``awlen``. The B response of a burst is held until every row and
-leaf write of the burst has reached its memory, so a ``COMMIT`` written
-after the response never overtakes a table write.
+``wlast`` set, which must agree with ``awlen``. The B response of a burst
+is held until every row and leaf write of the burst has reached its
+memory, so a ``COMMIT`` written after the response never overtakes a
+table write.
 
 .. list-table::
    :header-rows: 1
