@@ -424,8 +424,8 @@ on the last referenced beat, with four trees per bank.
 
 Without a claim the record is presented in cycle 23, one cycle inside the
 24-cycle target, as the top-level ``latency`` test of ``make test``
-measures. A row settled by its
-prefix pass finishes one cycle earlier than its full pass would.
+measures. A row settled by its prefix pass finishes one cycle earlier
+than its full pass would.
 
 A forced row claim stops the wheel of one bank for one cycle, so a
 message whose rows are waiting for or being granted in that bank gets
@@ -433,10 +433,9 @@ its remaining grants there, and its record, one cycle later. The other
 banks are not affected. Forced claims of the whole block are at least
 256 cycles apart, because the load port holds one table write at a time
 and every claim, row or leaf, follows at least 254 lost cycles of its own
-write. A
-message takes far fewer cycles than that, so it meets at most one claim,
-and its latency stays within the target and at most one cycle above the
-tenant's worst case alone. A message that arrives after a claim finds
+write. A message takes far fewer cycles than that, so it meets at most
+one claim, and its latency stays within the target and at most one cycle
+above the tenant's worst case alone. A message that arrives after a claim finds
 the bank's wheel at another phase. Its latency is then that of the
 tenant alone at that phase, which can differ from a run alone at the
 original phase by more than one cycle either way. In the top-level

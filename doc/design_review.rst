@@ -405,10 +405,11 @@ decision, one cycle before ``grant_o`` is valid.
        backlogged now keeps the model's first rows prefetched on its free
        younger port whenever no context waits for it, and issues such a
        message in its bind cycle. ``review_load_window`` now measures 23
-       cycles in ``make test``. The same prefetch for every tenant also passed
-       ``bubble_one_beat``, but gave tenant 1 15 overflow drops in the
-       ``line_rate`` run of ``test-sched`` on seed 3115 (``make test``), where every bank went without a grant
-       in 86 to 88 cycles of the feed instead of 64 or 65. A load in the bind
+       cycles in ``make test``. The same prefetch for every tenant also
+       passed ``bubble_one_beat``, but gave tenant 1 15 overflow drops in
+       the ``line_rate`` run of ``test-sched`` on seed 3115 (``make test``),
+       where every bank went without a grant in 86 to 88 cycles of the feed
+       instead of 64 or 65. A load in the bind
        cycle instead, one cycle later than the prefetch, gave 10 drops. The
        read priority alone leaves that run as it was, so the drops come from
        the earlier start of the other tenants' messages, which deficit round
