@@ -77,7 +77,9 @@ final line with its pass and fail counts.
        frames that close bad and faulted tenants, on fixed seeds. Each
        entry retires once, in order, with its cause and overflow gap,
        tokens retire while the output is stalled, and every credit and
-       owed cancel comes back.
+       owed cancel comes back. A record that waits at its tenant's queue
+       head with nothing stored behind it leaves exactly once, whether it
+       is sent or dropped for a fault (``lone_head``).
    * - ``test-ref``
      - Model
      - Hand-worked cases of the reference model alone
