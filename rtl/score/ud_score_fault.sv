@@ -83,6 +83,7 @@ module ud_score_fault
 
   assign fault_o = fault_q;
 
+`ifndef SYNTHESIS
   // ---------------------------------------------------------------------------
   // Checks
   // The checks sample the reset only to disable themselves.
@@ -104,5 +105,6 @@ module ud_score_fault
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(report))
   else $error("ud_score_fault: more than one report in a cycle");
   // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule
