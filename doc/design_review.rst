@@ -716,3 +716,37 @@ then checked against the RTL.
        tenant at the leaf reads.
      - ``backlog_timing``, ``claim_row_bound``, ``claim_leaf_bound`` (top
        level)
+
+Release reading of the documents
+--------------------------------
+
+Before release the interface, architecture and review documents were
+read against the RTL, and every difference was settled. The document was
+fixed where it was wrong or silent, which covered reset outputs, the
+output-queue depth, the order of drop causes and of fault sources, read
+timing and the field-write and commit boundaries in port terms. One case
+was a fault of the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R7-1
+     - Tenants A and B each read a leaf outside their leaf range, A in
+       bank 0 and B in bank 1, and both reads are answered in the same
+       cycle. The score unit reports one leaf fault a cycle, the lowest
+       sub-bank's, so B's message is dropped and counted in
+       ``DROP_FAULT`` but B's ``FAULT`` stays clear and B keeps running.
+     - Fault lost
+     - Fixed. Each tenant's first unreported leaf fault is held, and one
+       tenant is reported a cycle, in round robin from the last one
+       reported, so a held fault reaches the registers within eight
+       cycles. A lone fault is reported in the same cycle as before. The
+       assertions ``a_fault_kept`` and ``a_held_reported`` in
+       ``ud_score_fault`` check both in every run.
+     - ``fault_leaf_pair`` (top level), ``ud_formal_leaf``
