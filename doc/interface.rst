@@ -1019,6 +1019,10 @@ fault that arrives in the cycle of the clear is latched. When several
 faults of one tenant arrive in one cycle, the one from the lowest source
 wins. The sources rank in this order: the comparator banks 0 to 7,
 then the scheduler (cause 4 of a row's feature mask), then the leaf reads.
+Leaf faults of several tenants in one cycle are passed on one tenant a
+cycle, in turn, so a tenant's leaf fault can reach ``FAULT`` up to seven
+cycles later than a lone one. Row feature-mask faults of several tenants
+are passed on one tenant a cycle too, the lowest tenant first.
 
 Commit
 ~~~~~~
