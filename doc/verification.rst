@@ -254,6 +254,14 @@ final line with its pass and fail counts.
      - Reset during a frame, a staging burst, an APB access phase and a
        stalled gateway, then a feed beat, AW and W, an APB setup and
        ``dec_tready`` in the first cycle after it
+   * - ``reset_sweep``
+     - Top
+     - Resets of 1, 2 and 5 edges at every cycle offset from the last beat
+       of a watched message to the cycle after its record is presented,
+       with the gateway ready and stalled. Nothing from before the reset
+       comes out or is counted after it, a leaf write and an APB access
+       in the first cycle complete as on an idle port, and the traffic
+       after the reset is decided as the reference model says.
    * - ``review_load_window``
      - Top
      - The latency of one-beat 8-byte messages for the 32-tree model with
