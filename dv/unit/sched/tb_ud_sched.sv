@@ -1251,6 +1251,20 @@ module tb_ud_sched;
     c.frame_gap = 4;
     list.push_back(c);
 
+    // Frames far apart and a late latch, so messages reach the idle tenant while only the
+    // scheduler's own fault flag stops it
+    c = base_cfg("fault_idle_late_latch", 126);
+    c.tenants = 4;
+    c.fault = 1'b1;
+    c.fault_idle = 1'b1;
+    c.fault_latch = 120;
+    c.frames = 40;
+    c.type_pct = 100;
+    c.max_payload = 120;
+    c.min_frame_gap = 40;
+    c.frame_gap = 80;
+    list.push_back(c);
+
     c = base_cfg("commit", 110);
     c.tenants = 4;
     c.commit = 1'b1;
