@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
-# Prove one egress mutant equivalent to the design with a SymbiYosys miter
+# Prove one mutant of the output unit or the tenant queue equivalent to the design with a SymbiYosys miter
 # Usage: mutant_proof.sh ID OUT_FOLDER [extra read_slang options]
-# MUTANT_SIZE=full proves the shipped size, otherwise the reduced size is used
+# MUTANT_SIZE=full proves the shipped size and MUTANT_SIZE=layout the layout size, otherwise the reduced size is used
 set -euo pipefail
 id=$1
 out=$2
@@ -15,6 +15,7 @@ export TMPDIR=/tmp TERM=${TERM:-xterm}
 # Pick the size
 case ${MUTANT_SIZE:-reduced} in
   reduced) size_define="-D UD_REDUCED" ;;
+  layout) size_define="-D UD_LAYOUT" ;;
   full) size_define="" ;;
   *)
     echo "mutant $id: FAILED, unknown MUTANT_SIZE ${MUTANT_SIZE}"
@@ -24,9 +25,9 @@ esac
 echo "mutant $id: size ${MUTANT_SIZE:-reduced}"
 
 # Write the mutated copy under its own module name
-python3 - "$repo" "$id" "$work/ud_egress_mut.sv" <<'PY'
-import csv, sys
-repo, ident, dest = sys.argv[1:]
+module=$(python3 - "$repo" "$id" "$work" <<'PY'
+import csv, os, sys
+repo, ident, work = sys.argv[1:]
 rows = {r["id"]: r for r in csv.DictReader(open(f"{repo}/dv/mutants/mutants.tsv"), delimiter="\t",
                                            quoting=csv.QUOTE_NONE, escapechar="\\")}
 row = rows[ident]
@@ -38,10 +39,30 @@ if number >= len(lines) or lines[number].split("//")[0].strip() != row["old"]:
         sys.exit(f"mutant {ident}: line not found")
     number = hits[0]
 indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
-print(f"mutant {ident}: line {number + 1}: '{row['old']}' -> '{row['new']}'")
+module = os.path.splitext(os.path.basename(row["file"]))[0]
+print(f"mutant {ident}: line {number + 1}: '{row['old']}' -> '{row['new']}'", file=sys.stderr)
 lines[number] = indent + row["new"]
-open(dest, "w").write("\n".join(lines).replace("module ud_egress\n", "module ud_egress_mut\n", 1))
+text = "\n".join(lines).replace(f"module {module}\n", f"module {module}_mut\n", 1)
+open(f"{work}/{module}_mut.sv", "w").write(text)
+print(module)
 PY
+)
+
+# Pick the sources and solver of the mutated module
+case $module in
+  ud_egress)
+    sources="$repo/rtl/common/ud_lowest_one.sv $repo/rtl/egress/ud_egress_cancel.sv $repo/rtl/egress/ud_egress.sv"
+    engine=boolector
+    ;;
+  ud_sched_queue)
+    sources="$repo/rtl/common/ud_ram_1r1w.sv $repo/rtl/sched/ud_sched_queue.sv"
+    engine=bitwuzla
+    ;;
+  *)
+    echo "mutant $id: FAILED, no miter for $module"
+    exit 1
+    ;;
+esac
 
 # Prove every output and register equal by k-induction from a common reset
 cat >"$work/miter.sby" <<SBY
@@ -50,12 +71,11 @@ mode prove
 depth 1
 multiclock off
 [engines]
-smtbmc boolector
+smtbmc $engine
 [script]
-read_slang -D SYNTHESIS $size_define $* --top ud_egress_miter \\
-  $repo/rtl/ud_pkg.sv $repo/rtl/common/ud_lowest_one.sv $repo/rtl/egress/ud_egress_cancel.sv \\
-  $repo/rtl/egress/ud_egress.sv $work/ud_egress_mut.sv $repo/formal/mutants/ud_egress_miter.sv
-prep -top ud_egress_miter
+read_slang -D SYNTHESIS $size_define $* --top ${module}_miter \\
+  $repo/rtl/ud_pkg.sv $sources $work/${module}_mut.sv $repo/formal/mutants/${module}_miter.sv
+prep -top ${module}_miter
 async2sync
 SBY
 cd "$work"
