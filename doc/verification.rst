@@ -67,7 +67,12 @@ final line with its pass and fail counts.
    * - ``test-sched``
      - Unit
      - Binding, queueing, issuing-context switches and operand ports,
-       readiness, completion, per-tenant order, drops
+       readiness, completion, per-tenant order, drops. In
+       ``fault_idle_late_latch`` an idle tenant faults and the register
+       file latches the fault 120 cycles after its report, so messages
+       that arrive in between are stopped by the scheduler's own fault
+       flag alone. Each must be counted as a fault drop at once, with
+       none of its rows granted.
    * - ``test-regs``
      - Unit
      - Register map, access errors, load-port decoding and responses
@@ -801,9 +806,12 @@ waived rows are proved equivalent at the reduced size by
 ``ud_egress`` with and without the mutated line, which runs outside CI
 because each proof takes about a quarter of an hour. With
 ``MUTANT_SIZE=full`` the script runs the miter at the shipped size, where
-its induction step did not finish within an hour. Other
-survivors are listed as known issues in ``dv/mutants/survivors.txt`` and
-in the README until a test kills them or a proof shows them equivalent.
+its induction step did not finish within an hour, and with
+``MUTANT_SIZE=layout`` at the layout size. The script also takes rows of
+``ud_sched_queue``. Other survivors are listed as known issues in
+``dv/mutants/survivors.txt`` and in the README. Row 7 is one of them. It
+is proved equivalent at the reduced and layout sizes by the queue miter,
+but is not waived, because both waivers are used.
 
 Still to be written
 -------------------
