@@ -85,7 +85,8 @@ elab:
 COV_TESTS ?= smoke:1 fields:1 ties:1 depth:1 dr1_back_to_back:1 random_line_rate:1 latency:1 \
   reset:1 truncated:1 bad_frame:1 commit_reject:1 commit_race:1 throughput:1 isolation_burst:1 \
   fault_feature:1 truncated_reuse:1 fault_partition:1 bucket:1 commit_type_race:1 commit_codes:1 \
-  dr6_close_sweep:1 truncated_paths:1 prefix_tie:1 jumbo_bad_close:1 drop_order:1
+  dr6_close_sweep:1 truncated_paths:1 prefix_tie:1 jumbo_bad_close:1 drop_order:1 \
+  fault_leaf_pair:1
 coverage:
 	@rm -rf $(BUILD)/logs-cov
 	@$(MAKE) --no-print-directory -f dv/tb/tb.mk test-top BUILD=$(BUILD) COVERAGE=1 \

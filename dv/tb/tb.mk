@@ -51,7 +51,8 @@ TOP_TESTS := smoke:1 fields:1 ties:1 depth:1 dr1_back_to_back:1 random_line_rate
   dr6_close_sweep:1 bad_back_to_back:1 cancels_tenants:1 dr7_isolation_bad_frame:1 \
   jumbo_bad_close:1 host_claim_rows:1 host_claim_leaves:1 dr2_queue_race:1 backlog_timing:1 reset_ports:1 \
   review_load_window:1 review_claim_isolation:1 release_share:1 drop_order:1 claim_row_bound:1 \
-  claim_leaf_bound:1 share_priority:1 throughput_straddle:1 throughput_straddle_eight:1
+  claim_leaf_bound:1 share_priority:1 throughput_straddle:1 throughput_straddle_eight:1 \
+  fault_leaf_pair:1
 
 .PHONY: build-top test-top
 

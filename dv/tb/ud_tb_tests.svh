@@ -73,6 +73,7 @@ class ud_tb_tests;
       "share_priority": test_share_priority();
       "throughput_straddle": test_throughput_straddle();
       "throughput_straddle_eight": test_throughput_straddle_eight();
+      "fault_leaf_pair": test_fault_leaf_pair();
       default: env.log.error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1198,4 +1199,5 @@ class ud_tb_tests;
   `include "ud_tb_tests_release.svh"
   `include "ud_tb_tests_order.svh"
   `include "ud_tb_tests_bound.svh"
+  `include "ud_tb_tests_faults.svh"
 endclass
