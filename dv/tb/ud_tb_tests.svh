@@ -74,6 +74,7 @@ class ud_tb_tests;
       "throughput_straddle": test_throughput_straddle();
       "throughput_straddle_eight": test_throughput_straddle_eight();
       "reset_sweep": test_reset_sweep();
+      "fault_leaf_pair": test_fault_leaf_pair();
       default: env.log.error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1200,4 +1201,5 @@ class ud_tb_tests;
   `include "ud_tb_tests_order.svh"
   `include "ud_tb_tests_bound.svh"
   `include "ud_tb_tests_reset.svh"
+  `include "ud_tb_tests_faults.svh"
 endclass
