@@ -92,9 +92,15 @@ coverage:
 	  LOG_DIR=$(BUILD)/logs-cov TOP_REUSE=$(BUILD)/logs TOP_TESTS="$(COV_TESTS)"
 	@$(PYTHON) scripts/coverage_report.py --logs $(BUILD)/logs-cov --out $(BUILD)/coverage
 
-# Proofs
+# Proofs, at most one a core and one per FORMAL_GIB of free memory. The bounded egress
+# and scheduler jobs take the most time, so they start first.
+FORMAL_JOBS ?= $(NPROC)
+FORMAL_GIB ?= 2
+FORMAL_FIRST ?= ud_formal_egress_token ud_formal_egress ud_formal_tenant_drop_count \
+  ud_formal_tenant_drops ud_formal_tenant_order
 formal:
-	@bash scripts/formal.sh "$(BUILD)/formal"
+	@FORMAL_FIRST="$(FORMAL_FIRST)" FORMAL_GIB=$(FORMAL_GIB) \
+	  bash scripts/formal.sh "$(BUILD)/formal" 900 $(FORMAL_JOBS)
 
 # Independent check. With ONNX_REUSE=1 the file that test-top wrote in the
 # same run is used as it is.
