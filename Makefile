@@ -129,7 +129,7 @@ venv:
 # Mutation testing
 mutants:
 	@MAKE="$(MAKE)" TOP_JOBS=2 TOP_PAR=2 $(PYTHON) scripts/mutants_run.py --build "$(BUILD)/mutants" \
-	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) $(if $(IDS),--ids $(IDS))
+	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --top-model $(BUILD)/top $(if $(IDS),--ids $(IDS))
 
 mutants-draw:
 	@$(PYTHON) scripts/mutants_draw.py --build "$(BUILD)/mutants-draw" --count 30

@@ -170,6 +170,8 @@ def main():
     parser.add_argument("--build-timeout", type=float, default=3600,
                         help="longest top-level model build of one row, in seconds")
     parser.add_argument("--ids", default="", help="run only these ids, comma separated")
+    parser.add_argument("--top-model", default="",
+                        help="unmutated top-level model of make test, taken when up to date")
     args = parser.parse_args()
     root = os.path.abspath(args.root)
     build = os.path.abspath(args.build)
@@ -248,8 +250,15 @@ def main():
             f"test {test_time:.0f} s")
         return test, name, outcome, test_time, frozenset(expected)
 
-    # Build the top-level model once before the baselines that share it
+    # Build the top-level model once before the baselines that share it. The model of make
+    # test is copied in first with its time stamp, so make builds again only when it is stale.
     if any(test.startswith("test-top") for test in tests):
+        model = os.path.join(args.top_model, "Vud_tb_top") if args.top_model else ""
+        if model and os.path.exists(model):
+            os.makedirs(os.path.join(base, "build", "top"))
+            subprocess.run(["rsync", "-a", model, os.path.join(base, "build", "top") + "/"],
+                           check=True)
+            say(f"mutants: copied the unmutated top-level model from {args.top_model}")
         say("mutants: building the unmutated top-level model")
         log_path = os.path.join(build, "base-build-top.log")
         status, build_time = run_step(base, [os.environ.get("MAKE", "make"), "--no-print-directory",
