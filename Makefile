@@ -74,14 +74,15 @@ lint:
 # Tests
 test:
 	@mkdir -p $(BUILD)/test
-	@MAKE="$(MAKE)" $(PYTHON) scripts/run_tests.py --build "$(BUILD)" \
+	@MAKE="$(MAKE)" TOP_COV_TESTS="$(COV_TESTS)" $(PYTHON) scripts/run_tests.py --build "$(BUILD)" \
 	  --known $(KNOWN_ISSUES) --jobs $(TEST_JOBS) $(FRAGMENTS) onnx-check
 
 # Elaboration
 elab:
 	@bash scripts/elab.sh "$(BUILD)/elab" "$(TOP)" "$(RTL_F)"
 
-# Coverage of the RTL by a set of top-level tests
+# Coverage of the RTL by a set of top-level tests. In make test these tests run on the
+# coverage model and the others on the model without coverage.
 COV_TESTS ?= smoke:1 fields:1 ties:1 depth:1 dr1_back_to_back:1 random_line_rate:1 latency:1 \
   reset:1 truncated:1 bad_frame:1 commit_reject:1 commit_race:1 throughput:1 isolation_burst:1 \
   fault_feature:1 truncated_reuse:1 fault_partition:1 bucket:1 commit_type_race:1 commit_codes:1 \
@@ -126,10 +127,11 @@ venv:
 	@$(VENV)/bin/python -c "import onnx, onnxruntime, numpy; \
 	  print('venv: onnx', onnx.__version__, 'onnxruntime', onnxruntime.__version__)"
 
-# Mutation testing
+# Mutation testing, on the top-level model without coverage that make test built
 mutants:
-	@MAKE="$(MAKE)" TOP_JOBS=2 TOP_PAR=2 $(PYTHON) scripts/mutants_run.py --build "$(BUILD)/mutants" \
-	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --top-model $(BUILD)/top $(if $(IDS),--ids $(IDS))
+	@MAKE="$(MAKE)" TOP_JOBS=2 TOP_PAR=2 COVERAGE=0 $(PYTHON) scripts/mutants_run.py \
+	  --build "$(BUILD)/mutants" --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  --top-model $(BUILD)/top-plain $(if $(IDS),--ids $(IDS))
 
 mutants-draw:
 	@$(PYTHON) scripts/mutants_draw.py --build "$(BUILD)/mutants-draw" --count 30

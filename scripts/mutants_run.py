@@ -255,9 +255,9 @@ def main():
     if any(test.startswith("test-top") for test in tests):
         model = os.path.join(args.top_model, "Vud_tb_top") if args.top_model else ""
         if model and os.path.exists(model):
-            os.makedirs(os.path.join(base, "build", "top"))
-            subprocess.run(["rsync", "-a", model, os.path.join(base, "build", "top") + "/"],
-                           check=True)
+            folder = os.path.join(base, "build", os.path.basename(os.path.normpath(args.top_model)))
+            os.makedirs(folder)
+            subprocess.run(["rsync", "-a", model, folder + "/"], check=True)
             say(f"mutants: copied the unmutated top-level model from {args.top_model}")
         say("mutants: building the unmutated top-level model")
         log_path = os.path.join(build, "base-build-top.log")

@@ -1,24 +1,34 @@
 #!/usr/bin/env bash
 # Run top-level tests several at a time
 # Usage: run_top.sh BINARY LOG_DIR ONNX_FILE COVERAGE JOBS ENTRY... (entry is name:seed[:onnx])
+# Entries listed in TOP_PLAIN_RUNS run on TOP_PLAIN_BIN, the model without coverage
 set -uo pipefail
 
 bin=$1 logs=$2 onnx=$3 coverage=$4 jobs=$5
 shift 5
 mkdir -p "$logs"
 
+# Pick the model of one entry
+model_of() {
+  case " ${TOP_PLAIN_RUNS:-} " in
+    *" $1 "*) echo "$TOP_PLAIN_BIN" ;;
+    *) echo "$bin" ;;
+  esac
+}
+
 # Run one test and leave its verdict in a file beside its log
 run_one() {
-  local entry=$1 name seed rest extra log
+  local entry=$1 name seed rest extra log model
   name=${entry%%:*}
   rest=${entry#*:}
   seed=${rest%%:*}
+  model=$(model_of "$entry")
   extra=()
   case $entry in *:onnx) extra+=("+ONNX_DUMP=$onnx") ;; esac
-  [ "$coverage" = 1 ] && extra+=("+verilator+coverage+file+$logs/$name-$seed.dat")
+  [ "$model" = "$bin" ] && [ "$coverage" = 1 ] && extra+=("+verilator+coverage+file+$logs/$name-$seed.dat")
   log=$logs/$name-$seed.log
   # shellcheck disable=SC2086
-  if "$bin" +TEST="$name" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  if "$model" +TEST="$name" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
     "${extra[@]}" ${TOP_PLUSARGS:-} >"$log" 2>&1 && grep -q "^TEST $name PASSED" "$log" &&
     ! grep -q "%Error" "$log"; then
     echo "  $name seed $seed passed"
@@ -32,14 +42,15 @@ run_one() {
 
 # Take a passed test's results from the TOP_REUSE folder when they are newer than the model
 reuse_one() {
-  local name=$1 seed=$2 from=${TOP_REUSE:-}
+  local name=$1 seed=$2 from=${TOP_REUSE:-} model
+  model=$(model_of "$name:$seed")
   [ -n "$from" ] && [ "$(realpath -m "$from")" != "$(realpath -m "$logs")" ] || return 1
   [ "$(cat "$from/$name-$seed.log.verdict" 2>/dev/null)" = pass ] || return 1
   for file in "$from/$name-$seed.log" "$from/$name-$seed.log.verdict"; do
-    [ "$file" -nt "$bin" ] || return 1
+    [ "$file" -nt "$model" ] || return 1
   done
-  if [ "$coverage" = 1 ]; then
-    [ "$from/$name-$seed.dat" -nt "$bin" ] || return 1
+  if [ "$model" = "$bin" ] && [ "$coverage" = 1 ]; then
+    [ "$from/$name-$seed.dat" -nt "$model" ] || return 1
     cp "$from/$name-$seed.dat" "$logs/"
   fi
   cp "$from/$name-$seed.log" "$from/$name-$seed.log.verdict" "$logs/"

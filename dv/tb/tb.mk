@@ -7,19 +7,15 @@ TOP_JOBS ?= $(NPROC)
 # Top-level tests run at once
 TOP_PAR ?= $(NPROC)
 
-# The model carries line and user coverage, and every test writes its coverage data next to its
-# log, so that make coverage reads the data of make test instead of building and running again.
-# COVERAGE=0 builds a model without coverage in its own folder.
+# Tests named in TOP_COV_TESTS run on a model with line and user coverage and write their
+# coverage data next to their log, so that make coverage reads the data of make test instead
+# of running them again. The other tests run on a model without coverage, which runs them in
+# well under half the time. COVERAGE=0 runs every test on the model without coverage.
 COVERAGE ?= 1
-ifeq ($(COVERAGE),1)
-TOP_DIR := $(BUILD)/top
-COV_FLAGS := --coverage-line --coverage-user
-else
-TOP_DIR := $(BUILD)/top-plain
-COV_FLAGS :=
-endif
+TOP_COV_TESTS ?= $(TOP_TESTS)
+COV_BIN := $(BUILD)/top/Vud_tb_top
+PLAIN_BIN := $(BUILD)/top-plain/Vud_tb_top
 LOG_DIR ?= $(BUILD)/logs
-TOP_BIN := $(TOP_DIR)/Vud_tb_top
 
 # Tests started ahead of the list because they run longest, so that none of them is left
 # running alone at the end
@@ -33,7 +29,7 @@ TOP_REUSE ?=
 TOP_SOURCES := $(shell find rtl dv/ref dv/tb dv/cover dv/sva -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
 # Low C++ optimization, because the full-size design takes a quarter of an hour at the default
-TOP_FLAGS := --binary --timing --assert $(COV_FLAGS) -j $(TOP_JOBS) --output-groups 0 --output-split-cfuncs 1000 \
+TOP_FLAGS := --binary --timing --assert -j $(TOP_JOBS) --output-groups 0 --output-split-cfuncs 1000 \
   --timescale 1ps/1ps --x-initial unique \
   --x-assign unique --top-module ud_tb_top -Wno-fatal -Wno-lint -Wno-style \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
@@ -53,17 +49,25 @@ TOP_TESTS := smoke:1 fields:1 ties:1 depth:1 dr1_back_to_back:1 random_line_rate
   review_load_window:1 review_claim_isolation:1 release_share:1 drop_order:1 claim_row_bound:1 \
   claim_leaf_bound:1 share_priority:1 throughput_straddle:1 throughput_straddle_eight:1
 
+# Split the list between the two models
+ifeq ($(COVERAGE),1)
+COV_RUNS := $(filter $(TOP_COV_TESTS),$(TOP_TESTS))
+endif
+PLAIN_RUNS := $(filter-out $(COV_RUNS),$(TOP_TESTS))
+
 .PHONY: build-top test-top
 
-build-top: $(TOP_BIN)
+build-top: $(if $(COV_RUNS),$(COV_BIN)) $(if $(PLAIN_RUNS),$(PLAIN_BIN))
 
-$(TOP_BIN): $(TOP_SOURCES)
-	@mkdir -p $(TOP_DIR)
-	$(VERILATOR) $(TOP_FLAGS) -f rtl/ud.f -f dv/ref/ref.f -f dv/tb/tb.f \
-	  --Mdir $(TOP_DIR) -o Vud_tb_top > $(TOP_DIR)/build.log 2>&1 || \
-	  { tail -40 $(TOP_DIR)/build.log; exit 1; }
+$(COV_BIN): COV_FLAGS := --coverage-line --coverage-user
+$(COV_BIN) $(PLAIN_BIN): $(TOP_SOURCES)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TOP_FLAGS) $(COV_FLAGS) -f rtl/ud.f -f dv/ref/ref.f -f dv/tb/tb.f \
+	  --Mdir $(@D) -o Vud_tb_top > $(@D)/build.log 2>&1 || \
+	  { tail -40 $(@D)/build.log; exit 1; }
 	@echo "built $@"
 
 test-top: build-top
-	@TOP_PLUSARGS="$(TOP_PLUSARGS)" TOP_REUSE="$(TOP_REUSE)" TOP_FIRST="$(TOP_FIRST)" bash dv/tb/run_top.sh $(TOP_BIN) $(LOG_DIR) \
+	@TOP_PLAIN_BIN=$(PLAIN_BIN) TOP_PLAIN_RUNS="$(PLAIN_RUNS)" TOP_PLUSARGS="$(TOP_PLUSARGS)" \
+	  TOP_REUSE="$(TOP_REUSE)" TOP_FIRST="$(TOP_FIRST)" bash dv/tb/run_top.sh $(COV_BIN) $(LOG_DIR) \
 	  $(BUILD)/onnx_check.txt $(COVERAGE) $(TOP_PAR) $(TOP_TESTS)

@@ -72,11 +72,18 @@ make gates     # layout-size netlist: smoke test, and reset from X in Icarus
 ```
 
 The test command is `make test`. CI (`.ci/run`) runs lint, test, elab,
-coverage, formal and mutants, and prints the time of each. The
-top-level tests run once, on a model built with line and user coverage,
-and `make coverage` reads their data instead of running them again.
-Mutant copies share one ccache with the main build. `make synth`,
-`make pnr` and `make gates` run outside CI.
+coverage, formal and mutants, and prints the time of each. `make test`
+runs every top-level test once. The tests that `make coverage` reads
+(`COV_TESTS`) run on a model built with line and user coverage, and
+`make coverage` reads their data instead of running them again. The
+other tests run on a second model without coverage, which runs a test in
+less than half the time (46 s of CPU against 109 s for
+`random_line_rate`). `make mutants` takes that model from `make test`
+and builds each mutant copy without coverage too, with one ccache shared
+by every copy, so a copy compiles only the few files that its line
+changes. `make formal` runs its jobs in parallel, at most one a core and
+one per 2 GiB of free memory, the longest first. `make synth`, `make pnr`
+and `make gates` run outside CI.
 
 ## Release status
 
