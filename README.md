@@ -126,6 +126,8 @@ test that `make test` runs on seed 1.
 | Prefix resolution, leading bytes that settle every compare | a beat early | 3 cycles earlier than tied bytes, with two idle cycles before the last beat | `prefix_early` |
 | Model loads and commits under traffic | other tenants unchanged | 1,123 records a tenant identical, worst latency 22 with and without loads | `host_load` |
 | One tenant, random 32-tree model, random messages at line rate | every record matches | 2,122 records matched | `random_line_rate` |
+| Resets of 1, 2 and 5 edges at every cycle offset from a message's last beat to its record, gateway ready and stalled | nothing from before a reset leaves or is counted, an access in the first cycle completes, later traffic decided as the model says | 102 resets, 6,232 checks passed | `reset_sweep` |
+| Leaf reads of two tenants outside their leaf ranges in the same cycle and 1 to 3 cycles apart | each violating tenant faulted alone, others' records identical | both tenants latch cause 3 with their own address in every run, 740 checks passed | `fault_leaf_pair` |
 | Reference model against onnxruntime | exact sums | 2,142 vectors equal | `onnx-check` |
 
 The last clean-clone run of `.ci/run` (empty HOME) on eight cores, with
@@ -359,11 +361,20 @@ probe or by reading the design. Every feature is built.
   counted in `DROP_OVERFLOW` (review row R6-6). During a gateway stall
   the drop counters wait with the records, so they can lag `SUBSCRIBED`
   for as long as the stall lasts.
-- Mutants: rows 3, 7, 13 and 40 survive their catching tests in this
-  build and are listed in `dv/mutants/survivors.txt`. Rows 3 and 7 lie on
-  the scheduler's fault handling, which the drop order changed, row 13 on
-  the output-queue head, and row 40 on the reset of the decide unit's
-  first stage. No new test was written for them.
+- Mutants: row 7 survives its catching test and is listed in
+  `dv/mutants/survivors.txt`. It widens the flush mask of a faulted
+  tenant's queue to empty entries, whose marks are cleared when the
+  entry is next reserved and show only in the head cause while the head
+  is not valid. `scripts/mutant_proof.sh` proves it equivalent at the
+  reduced and layout sizes (outside CI, not at full size), but it is not
+  waived, because both waivers are used.
+- Commit check: a `nout` outside 1 to 8 is accepted at commit, and the
+  records such a model gives are not defined. They stay the tenant's
+  own.
+- Faults: leaf faults of several tenants in one cycle reach their
+  `FAULT` registers one tenant a cycle, so a tenant's leaf fault can be
+  latched up to seven cycles later than a lone one. Which of its
+  messages in flight still get their records moves by as much.
 - Proofs: the admission-order, drop-order and drop-count jobs are
   bounded from reset at depth 11, the egress job at depth 12 for records
   of the open frame only, and the output retirement job at depth 16 at
