@@ -494,7 +494,7 @@ waiver. No cover is waived at present.
      - A message of a faulted tenant with nothing older outstanding,
        counted at its start
      - ``cp_fault_at_once``
-   * - ``cp_leaf_fault_pair``
+   * - ``cp_leaf_fault``
      - Leaf faults of two tenants in one cycle, one of them held for a
        later cycle
      - ``cp_leaf_fault_pair``, ``cp_leaf_fault_held``
