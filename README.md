@@ -196,7 +196,7 @@ groups of 1,000, in 2 instead of 16 minutes.
 | `ud_cmp` | full, eight banks linked | 943,219 | +621.3 | +30.8 | 4.58 GiB | `make synth` |
 | `ud_cmp_bank` | one of eight | 117,902 | +715.9 | +30.8 | 0.80 GiB | `make synth` |
 | `ud_leafvec` | full | 222,759 | +987.7 | +36.0 | 1.51 GiB | `make synth` |
-| `ud_score` | full | 88,008 | +233.7 | +39.0 | 0.63 GiB | `make synth` |
+| `ud_score` | full | 88,774 | +148.5 | +35.1 | 0.64 GiB | `make synth` (unit alone) |
 | `ud_decide` | full | 5,341 | +480.3 | +48.8 | 0.27 GiB | `make synth` |
 | `ud_egress` | full | 116,035 | +45.2 | +36.5 | 0.72 GiB | `make synth` |
 | `ud_regs` | full | 126,709 | +633.2 | +36.9 | 0.87 GiB | `make synth` |
@@ -209,7 +209,15 @@ final RTL (`syn/synth.sh` with the arguments and in the order that
 top). In that run the whole top's timing at WC stopped at the memory
 limit that `syn/synth.sh` then had, 8 GiB. The limit is now 14 GiB, and
 the top was timed again alone with the same arguments, on the unit
-netlists of the same run.
+netlists of the same run. The release changed `ud_score` after that run
+(the leaf-fault report), so its row comes from `syn/synth.sh` run on
+`ud_score` alone with the arguments that `make synth` gives it, and the
+whole-top row is of the `ud_score` before the change. The change adds
+registers and logic inside `ud_score` only, and its ports are driven and
+loaded as before (the fault output still comes straight from a flop), but
+the whole top has not been timed again with it. The worst path of the
+new `ud_score` run goes from the job tags to the scoring-ready output,
+outside the new logic.
 
 The inputs of `ud_sched` that come straight from flops of the sending
 unit take a registered input budget of 500 ps (the ingress record from
@@ -281,28 +289,28 @@ flow's reports and fails on a missing report or figure, an unrouted net,
 a router DRC violation, or a negative slack or TNS at either corner.
 
 The table gives every unit that has passed every check of `make pnr`,
-with the build whose RTL it laid out. `ud_ingress` and `ud_decide` ran on
-this build's RTL, and `ud_leafvec`'s RTL has not changed since its run.
-`ud_sched`, `ud_cmp`, `ud_egress` and `ud_regs` changed in this build
-(drop tokens, the forced row claim, the output ranking and the counters),
-so their rows are of the previous build and must be run again for a
-release. `ud_score` changed too and has no layout. The earlier runs used
-no hold margin and no change to the flow. `ud_cmp`'s detailed route was
-resumed from its global route after its first run was stopped. An earlier
-layout of `ud_sched` with a hold margin of 20 ps stopped in the
-clock-tree step at the resizer's buffer limit after 4,700 hold buffers,
-on input-to-register paths whose 5% minimum input delay is short of the
-clock tree's latency, so the flow has no margin.
+with the RTL it laid out. `ud_egress` and `ud_regs` ran on the release
+RTL. Their flows were stopped by mistake during the detailed route, the
+router processes ran on to the end of the step, and `make pnr` was run
+again on the same folder, where it took the routed database and ran the
+remaining steps, so `syn/pnr.sh` wrote their status and
+`syn/pnr_check.py` read their reports as usual. SCHED_TEXT `ud_ingress`,
+`ud_decide` and `ud_leafvec` ran on earlier builds whose RTL of these
+units is the release RTL. `ud_cmp` and `ud_score` have no layout of the
+release RTL. CMP_TEXT No run used a hold margin or a change to the flow.
+An earlier layout of `ud_sched` with a hold margin of 20 ps stopped in
+the clock-tree step at the resizer's buffer limit after 4,700 hold
+buffers, on input-to-register paths whose 5% minimum input delay is
+short of the clock tree's latency, so the flow has no margin.
 
 | Unit | RTL | Cells | Cell area (µm²) | Macros | Utilization | WC setup (ps) | BC hold (ps) | WC hold (ps) | Route DRC | Unrouted nets | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `ud_ingress` | this build | 11,216 | 1,343 | 0 | 36.0% | +607.0 | +43.7 | +33.7 | 0 | 0 | 114 min of steps, 2 threads | 4.31 GiB |
-| `ud_decide` | this build | 5,564 | 655 | 0 | 37.1% | +536.4 | +44.0 | +31.5 | 0 | 0 | 39 min of steps, 2 threads | 3.63 GiB |
-| `ud_sched` | previous build | 25,900 | 3,204 | 16 (1,634 µm²) | 38.9% | +280.1 | +9.6 | +48.8 | 0 | 0 | 98 min of steps, 4 threads | 9.75 GiB |
-| `ud_cmp` | previous build | 11,658 | 1,260 | 8 (545 µm²) | 37.7% | +758.9 | +18.1 | +39.0 | 0 | 0 | 54 min of steps, 2 to 3 threads | 4.3 GiB |
-| `ud_leafvec` | unchanged since its run | 8,430 | 1,146 | 0 | 38.5% | +1,034.3 | +37.5 | +16.8 | 0 | 0 | 45 min of steps, 3 threads | 3.58 GiB |
-| `ud_egress` | previous build | 13,886 | 1,953 | 0 | 37.2% | +490.1 | +29.9 | +36.9 | 0 | 0 | 72 min of steps, 3 threads | 5.18 GiB |
-| `ud_regs` | previous build | 19,465 | 2,453 | 0 | 40.5% | +777.8 | +39.7 | +33.5 | 0 | 0 | 91 min of steps, 3 threads | 6.44 GiB |
+| `ud_ingress` | release | 11,216 | 1,343 | 0 | 36.0% | +607.0 | +43.7 | +33.7 | 0 | 0 | 114 min of steps, 2 threads | 4.31 GiB |
+| `ud_decide` | release | 5,564 | 655 | 0 | 37.1% | +536.4 | +44.0 | +31.5 | 0 | 0 | 39 min of steps, 2 threads | 3.63 GiB |
+SCHED_ROW| `ud_cmp` | earlier build | 11,658 | 1,260 | 8 (545 µm²) | 37.7% | +758.9 | +18.1 | +39.0 | 0 | 0 | 54 min of steps, 2 to 3 threads | 4.3 GiB |
+| `ud_leafvec` | release | 8,430 | 1,146 | 0 | 38.5% | +1,034.3 | +37.5 | +16.8 | 0 | 0 | 45 min of steps, 3 threads | 3.58 GiB |
+| `ud_egress` | release | 15,222 | 2,180 | 0 | 37.6% | +367.1 | +28.3 | +35.3 | 0 | 0 | 139 min of steps, 2 threads | 5.39 GiB |
+| `ud_regs` | release | 19,903 | 2,479 | 0 | 40.7% | +719.9 | +37.5 | +38.3 | 0 | 0 | 152 min of steps, 2 threads | 6.14 GiB |
 
 The run time is the sum of the flow's steps on a busy machine, and the
 peak memory is that of the detailed router, so `make pnr` runs one flow
@@ -335,14 +343,10 @@ probe or by reading the design. Every feature is built.
 
 - Timing: every unit and the whole top meet 2.56 ns in `make synth`, but
   `ud_egress` only by 45.2 ps, because every output-queue entry now
-  carries a 32-bit overflow gap. The layout of `ud_egress` on this RTL
-  has not been run.
-- Layout: `make pnr` has passed on this build's RTL for `ud_ingress` and
-  `ud_decide`, and `ud_leafvec`'s layout is of unchanged RTL. `ud_sched`,
-  `ud_cmp`, `ud_score`, `ud_egress` and `ud_regs` changed in this build
-  and have layouts of an earlier build only (see Layout), so a release
-  layout is still to be run. Fast-corner hold slack is 9.6 to 45 ps, with
-  no margin in the flow.
+  carries a 32-bit overflow gap. Its layout at the layout size meets the
+  clock by 367.1 ps.
+- Layout: LAYOUT_TEXT Fast-corner hold slack is 9.6 to 45 ps, with no
+  margin in the flow.
 - Isolation under forced row writes (`claim_row_bound`): every row write
   is answered within the interface's 320 cycles, but when the slot owners
   of a bank use every one of its cycles, each forced claim moves all of
