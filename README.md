@@ -87,14 +87,13 @@ and `make gates` run outside CI.
 
 ## Release status
 
-This build is not yet release 1.0. Every feature is in, drops now retire
-in per-tenant order with the records, and every host table write has a
-hard bound at the load port, so no data corruption or hang is known.
-What is missing is part of the layout and the figures listed under known
-issues: `ud_sched`, `ud_cmp`, `ud_score`, `ud_egress` and `ud_regs`
-changed in this build and have not been laid out on its RTL, and a
-tenant that uses every cycle of its share loses a cycle per forced row
-write (`claim_row_bound`).
+This build is not yet release 1.0. Every feature is in, and no data
+corruption or hang is known. Drops retire in per-tenant order with the
+records, every host table write has a hard bound at the load port, and a
+leaf fault of every tenant now reaches its registers. What is missing is
+part of the layout: `ud_sched`, `ud_cmp` and `ud_score` have not passed
+`make pnr` on the release RTL. The figures not met are listed under
+known issues.
 
 ## Measured results
 
@@ -294,10 +293,15 @@ RTL. Their flows were stopped by mistake during the detailed route, the
 router processes ran on to the end of the step, and `make pnr` was run
 again on the same folder, where it took the routed database and ran the
 remaining steps, so `syn/pnr.sh` wrote their status and
-`syn/pnr_check.py` read their reports as usual. SCHED_TEXT `ud_ingress`,
+`syn/pnr_check.py` read their reports as usual. The layout of `ud_sched` on the release RTL was killed for memory in its
+detailed route and was resumed the same way from its global route, and
+has not finished. `ud_ingress`,
 `ud_decide` and `ud_leafvec` ran on earlier builds whose RTL of these
 units is the release RTL. `ud_cmp` and `ud_score` have no layout of the
-release RTL. CMP_TEXT No run used a hold margin or a change to the flow.
+release RTL. Their runs on it were killed for memory once and started again, and
+have not finished. The rows of `ud_sched` and `ud_cmp` are of earlier
+builds, whose status files were written by hand after the flow exited
+0, and are kept for reference only. No run used a hold margin or a change to the flow.
 An earlier layout of `ud_sched` with a hold margin of 20 ps stopped in
 the clock-tree step at the resizer's buffer limit after 4,700 hold
 buffers, on input-to-register paths whose 5% minimum input delay is
@@ -307,7 +311,8 @@ short of the clock tree's latency, so the flow has no margin.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `ud_ingress` | release | 11,216 | 1,343 | 0 | 36.0% | +607.0 | +43.7 | +33.7 | 0 | 0 | 114 min of steps, 2 threads | 4.31 GiB |
 | `ud_decide` | release | 5,564 | 655 | 0 | 37.1% | +536.4 | +44.0 | +31.5 | 0 | 0 | 39 min of steps, 2 threads | 3.63 GiB |
-SCHED_ROW| `ud_cmp` | earlier build | 11,658 | 1,260 | 8 (545 µm²) | 37.7% | +758.9 | +18.1 | +39.0 | 0 | 0 | 54 min of steps, 2 to 3 threads | 4.3 GiB |
+| `ud_sched` | earlier build | 25,900 | 3,204 | 16 (1,634 µm²) | 38.9% | +280.1 | +9.6 | +48.8 | 0 | 0 | 98 min of steps, 4 threads | 9.75 GiB |
+| `ud_cmp` | earlier build | 11,658 | 1,260 | 8 (545 µm²) | 37.7% | +758.9 | +18.1 | +39.0 | 0 | 0 | 54 min of steps, 2 to 3 threads | 4.3 GiB |
 | `ud_leafvec` | release | 8,430 | 1,146 | 0 | 38.5% | +1,034.3 | +37.5 | +16.8 | 0 | 0 | 45 min of steps, 3 threads | 3.58 GiB |
 | `ud_egress` | release | 15,222 | 2,180 | 0 | 37.6% | +367.1 | +28.3 | +35.3 | 0 | 0 | 139 min of steps, 2 threads | 5.39 GiB |
 | `ud_regs` | release | 19,903 | 2,479 | 0 | 40.7% | +719.9 | +37.5 | +38.3 | 0 | 0 | 152 min of steps, 2 threads | 6.14 GiB |
@@ -345,7 +350,11 @@ probe or by reading the design. Every feature is built.
   `ud_egress` only by 45.2 ps, because every output-queue entry now
   carries a 32-bit overflow gap. Its layout at the layout size meets the
   clock by 367.1 ps.
-- Layout: LAYOUT_TEXT Fast-corner hold slack is 9.6 to 45 ps, with no
+- Layout: `make pnr` has passed on the release RTL for `ud_egress`, `ud_regs`,
+  `ud_ingress`, `ud_decide` and `ud_leafvec` (see Layout). `ud_sched`,
+  `ud_cmp` and `ud_score` have no passing layout of the release RTL,
+  because their runs in this build were killed for memory and those
+  started again have not finished. Fast-corner hold slack is 9.6 to 45 ps, with no
   margin in the flow.
 - Isolation under forced row writes (`claim_row_bound`): every row write
   is answered within the interface's 320 cycles, but when the slot owners
