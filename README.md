@@ -294,12 +294,13 @@ router processes ran on to the end of the step, and `make pnr` was run
 again on the same folder, where it took the routed database and ran the
 remaining steps, so `syn/pnr.sh` wrote their status and
 `syn/pnr_check.py` read their reports as usual. The layout of `ud_sched` on the release RTL was killed for memory in its
-detailed route and was resumed the same way from its global route, and
-has not finished. `ud_ingress`,
+detailed route, was resumed the same way from its global route, and was
+stopped unfinished when this build's time ran out. `ud_ingress`,
 `ud_decide` and `ud_leafvec` ran on earlier builds whose RTL of these
 units is the release RTL. `ud_cmp` and `ud_score` have no layout of the
-release RTL. Their runs on it were killed for memory once and started again, and
-have not finished. The rows of `ud_sched` and `ud_cmp` are of earlier
+release RTL. Their runs on it were killed for memory. `ud_cmp`'s second run was
+killed again in its detailed route, and `ud_score`'s second run was
+stopped unfinished in its global route when this build's time ran out. The rows of `ud_sched` and `ud_cmp` are of earlier
 builds, whose status files were written by hand after the flow exited
 0, and are kept for reference only. No run used a hold margin or a change to the flow.
 An earlier layout of `ud_sched` with a hold margin of 20 ps stopped in
@@ -353,8 +354,9 @@ probe or by reading the design. Every feature is built.
 - Layout: `make pnr` has passed on the release RTL for `ud_egress`, `ud_regs`,
   `ud_ingress`, `ud_decide` and `ud_leafvec` (see Layout). `ud_sched`,
   `ud_cmp` and `ud_score` have no passing layout of the release RTL,
-  because their runs in this build were killed for memory and those
-  started again have not finished. Fast-corner hold slack is 9.6 to 45 ps, with no
+  because their runs in this build were killed for memory, while the
+  tests, a second CI run and other layouts shared the machine, and the
+  runs started again did not finish in time. Fast-corner hold slack is 9.6 to 45 ps, with no
   margin in the flow.
 - Isolation under forced row writes (`claim_row_bound`): every row write
   is answered within the interface's 320 cycles, but when the slot owners
