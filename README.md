@@ -129,34 +129,33 @@ test that `make test` runs on seed 1.
 | Leaf reads of two tenants outside their leaf ranges in the same cycle and 1 to 3 cycles apart | each violating tenant faulted alone, others' records identical | both tenants latch cause 3 with their own address in every run, 740 checks passed | `fault_leaf_pair` |
 | Reference model against onnxruntime | exact sums | 2,142 vectors equal | `onnx-check` |
 
-The last clean-clone run of `.ci/run` (empty HOME) on eight cores, with
-`make synth` and a layout sharing the machine, ran lint in 123 s, test in
-1,020 s, elab in 203 s, formal in 1,694 s and mutants in 1,383 s, 4,456 s in all. Its
-`make test` ended with `556 passed, 3 failed`, the three being the listed
-known issues `bubble_one_beat`, `claim_row_bound` and `share_priority`,
-over 54 top-level test runs, the unit, model and output-bench suites, and
-the onnxruntime check. Its `make coverage` failed in 5 s, because seven
-new scheduler covers were not yet named in the test plan. The test plan
-now names them, `COV_TESTS` now takes `drop_order`, which reaches the
-marked entry pushed out by an overflow, and `make coverage` on that run's
-data then passed. On two cores the run has not been measured. Formal
-alone took 28 minutes here, most of it in the bounded egress and
-scheduler jobs, which run one at a time.
+The last clean-clone run of `.ci/run` (empty HOME) on eight cores, on
+this build's final RTL and tests, shared the machine with three to five
+layouts, a second CI run pinned to two cores and test builds. It ran
+lint in 112 s, test in 2,428 s, elab in 193 s and formal in 817 s.
+Its `make test` ended with `560 passed, 3 failed`, the three being the
+listed known issues `bubble_one_beat`, `claim_row_bound` and
+`share_priority`, over 56 top-level test runs, the unit, model and
+output-bench suites, and the onnxruntime check. Its `make coverage`
+failed in 6 s, because the test plan named the new leaf-fault cover
+point after one of its two covers. The point is now `cp_leaf_fault`, and
+`scripts/coverage_report.py` on that run's data then passed. MUTANT_RUN
+Formal took 817 s against 1,694 s in the previous build, because its
+jobs now run in parallel. CI_TWO_CORES
 
-`make coverage` measured 99.0% of RTL lines (2,177 of 2,200) and 98.2% of
-branches (1,351 of 1,376) as Verilator counts them, and every one of the
-51 cover properties of the test plan's cover points was hit, with no
+`make coverage` measured 99.0% of RTL lines (2,195 of 2,218) and 98.2% of
+branches (1,358 of 1,383) as Verilator counts them, and every one of the
+53 cover properties of the test plan's cover points was hit, with no
 waiver. `make formal` runs 15 SymbiYosys jobs (see the test plan), and
-all 15 pass, `ud_formal_tenant_drop_count` among them. `make mutants`
-runs the 30 planted faults of `dv/mutants/mutants.tsv`. Rows 5, 34 and 38
-left the table because this build removed their lines, and rows 39 to 41
-were drawn by `make mutants-add COUNT=3`. In that run 24 rows were killed, the two
-waived rows survived, and rows 3, 7, 13 and 40 survived. Those four are
-listed in `dv/mutants/survivors.txt` with their reasons, not analysed in
-this build, so they count as known issues and the mutant stage of that
-run failed on them before they were listed. The waived rows are
-proved equivalent at the reduced size only, because the full-size miters
-did not finish in an hour each.
+all 15 pass. `make mutants` runs the 30 planted faults of
+`dv/mutants/mutants.tsv`. Row 13 is now caught by the egress bench's
+`lone_head` case, row 40 by `reset_sweep`, and row 3 by the scheduler
+bench's `fault_idle_late_latch` case. Rows 13 and 40 were run on their
+own with `make mutants IDS=...` in this build, and row 3 the same way
+with `test-sched` limited to the new case and one line-rate seed. Row 7 is listed in
+`dv/mutants/survivors.txt` (see known issues). The waived rows 2 and 15
+are proved equivalent at the reduced size only, because the full-size
+miters did not finish in an hour each.
 
 ## Synthesis
 
@@ -270,8 +269,8 @@ microarchitecture from the one configuration struct, with two banks of
 four rows of four lanes, four tree slots, two tenants with two contexts
 and an eight-entry queue each, four message types of four fields, eight
 classes, 64 leaf words and four output records. At that size the flow's
-synthesis maps the whole top to 97,847 cells (`make gates`), which is why
-it is not laid out whole. Smaller tree-slot, class, queue or output
+synthesis maps the whole top to 101,463 cells (`make gates`), which is
+why it is not laid out whole. Smaller tree-slot, class, queue or output
 counts would need width changes in several units, which were not made.
 
 Every unit is constrained alike: one clock of 2.56 ns, setup at the slow
@@ -333,13 +332,11 @@ response and `irq` to be known from the first clock edge in reset to 64
 cycles after it. The fakeram and fakeregfile macros use the models in
 `dv/gates` in both runs.
 
-`make gates` passed on this build's final RTL, whose layout-size
-netlist has 101,239 cells. The smoke test matched its 8 records, and the
-reset check found every control output known in each checked cycle. Its
-first run stopped at the smoke build, because the testbench's net probe
-was bound into the netlist, which has no inter-unit nets. The probe is
-now left out of the gate-level build, and `syn/gates.sh` was run again
-on the same netlist. With the reset held high instead, the same reset
+`make gates` passed on the release RTL, whose layout-size netlist has
+101,463 cells. The smoke test matched its 8 records, and the reset check
+found every control output known in each checked cycle. The testbench's
+net probe is left out of the gate-level build, because the netlist has
+no inter-unit nets. With the reset held high instead, the same reset
 check fails in every cycle, which was tried on an earlier netlist.
 
 ## Known issues
