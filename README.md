@@ -141,7 +141,13 @@ failed in 6 s, because the test plan named the new leaf-fault cover
 point after one of its two covers. The point is now `cp_leaf_fault`, and
 `scripts/coverage_report.py` on that run's data then passed. MUTANT_RUN
 Formal took 817 s against 1,694 s in the previous build, because its
-jobs now run in parallel. CI_TWO_CORES
+jobs now run in parallel. On two cores the run has not been
+measured whole. A clean-clone run pinned to two cores of this shared
+machine (`taskset`) took 139 s for lint and 3,717 s for test (4,599 s of
+CPU), and its elab was stopped by the kernel for lack of memory. From
+the CPU time of each stage, the whole run needs about 11,000 to 12,000 s
+of CPU, so at least 92 to 100 minutes on two idle cores. That is inside
+CI's two hours, but it is an estimate, not a measurement.
 
 `make coverage` measured 99.0% of RTL lines (2,195 of 2,218) and 98.2% of
 branches (1,358 of 1,383) as Verilator counts them, and every one of the
@@ -355,6 +361,11 @@ probe or by reading the design. Every feature is built.
   tests, a second CI run and other layouts shared the machine, and the
   runs started again did not finish in time. Fast-corner hold slack is 9.6 to 45 ps, with no
   margin in the flow.
+- Timing sign-off: the whole-top run of `make synth` is of the RTL
+  before the leaf-fault change in `ud_score`, which was synthesized and
+  timed alone afterwards (+148.5 ps). The whole top was not timed again.
+- CI time on two cores has not been measured whole. It is estimated from
+  CPU time at 92 to 100 minutes or more on two idle cores.
 - Isolation under forced row writes (`claim_row_bound`): every row write
   is answered within the interface's 320 cycles, but when the slot owners
   of a bank use every one of its cycles, each forced claim moves all of
