@@ -5,7 +5,11 @@ set clk_period 2560
 set input_max [expr {0.30 * $clk_period}]
 set input_min [expr {0.05 * $clk_period}]
 set output_max [expr {0.30 * $clk_period}]
-set output_min [expr {0.05 * $clk_period}]
+
+# Every unit is hold-fixed on the assumption that its inputs hold until input_min
+# after the edge, so every output must hold that long too. A negative minimum
+# output delay makes the hold check at an output require exactly that.
+set output_min [expr {-$input_min}]
 
 # Find clock and reset ports, named clk and rst_n at the top and clk_i and rst_ni on a unit
 set clock_port [get_ports -quiet clk]
