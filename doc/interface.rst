@@ -36,9 +36,11 @@ buffer (see `Table load port`_) is cleared to invalid lanes.
 After reset the message parser is out of frame. It ignores every feed beat
 up to and including the next beat with ``feed_tlast`` set, and parses from
 the beat after it. A frame in progress when reset is released is
-therefore discarded without being counted. In the first cycle after
-reset ``apb_pready`` and ``load_awready`` are high, while ``dec_tvalid``,
-``load_wready``, ``load_bvalid`` and ``irq`` are still low. That cycle
+therefore discarded without being counted. The first cycle after reset,
+cycle 0, is the one that ends with the first rising edge of ``clk`` at
+which ``rst_n`` is high. In that cycle ``apb_pready`` and
+``load_awready`` are high, while ``dec_tvalid``, ``load_wready``,
+``load_bvalid`` and ``irq`` are still low. That cycle
 takes an APB setup phase or an AXI write address as usual. An APB access
 phase in that cycle whose setup phase fell in reset is refused (see
 `Write protection`_).
@@ -548,8 +550,8 @@ overflow drop.
 Backlog timing
 ~~~~~~~~~~~~~~
 
-Cycles here are counted from the first cycle after reset, which is cycle
-0. The arbiters of all banks decide in every cycle, and the decision of
+Cycles here are counted from cycle 0 as `Clock and reset`_ defines it.
+The arbiters of all banks decide in every cycle, and the decision of
 cycle *n* uses slot (*n* - *k*) mod 32 of the wheel of a bank that has
 had *k* forced row claims since reset (see `Host writes`_). A row whose
 last field lands with a feed beat taken in cycle *X* can be granted in
@@ -960,6 +962,11 @@ Some writes are refused with ``pslverr`` high and have no effect:
   type *y*;
 * an APB access whose setup phase fell in reset.
 
+For these rules, commit code 6 and the drained bits of ``STATUS``, a
+message is in flight on its descriptor slot from its start until its
+record or drop is written into the tenant's output queue. A queued
+message that is already dropped does not count.
+
 The field-table test sees the feed two cycles late. Take the cycle of
 the write's access phase as *A*. The write is refused when a message of
 type *y* had bytes in a beat taken in cycle *A*\ -2, or was in progress
@@ -1028,13 +1035,15 @@ Commit
 ~~~~~~
 
 After reset a tenant has no model, its shadow slot is slot 0 and
-``STATUS`` reads model valid 0, active slot 1. You write the model's
-tables through the load port, write the shadow descriptor, and write 1 to
-``COMMIT``. An accepted commit is pending until the next message start,
-where the shadow slot becomes active and the old active slot becomes the
-shadow. A message that started before that start finishes on the old
-model. With no message starts, a commit stays pending. Writing ``COMMIT``
-while a commit is pending has no further effect.
+``STATUS`` reads model valid 0, active slot 1. Before the first accepted
+commit neither slot is active, so both descriptors can be written. You
+write the model's tables through the load port, write the shadow
+descriptor, and write 1 to ``COMMIT``. An accepted commit is pending
+until the next message start, where the shadow slot becomes active and
+the old active slot becomes the shadow. A message that started before
+that start finishes on the old model. With no message starts, a commit
+stays pending. Writing ``COMMIT`` while a commit is pending has no
+further effect.
 
 In port terms, take the cycle of the ``COMMIT`` write's access phase as
 *A*. A message whose type byte arrives with a feed beat taken in cycle
