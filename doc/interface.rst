@@ -360,7 +360,8 @@ active once the tenant has committed a model. A descriptor holds:
 A model's rows in bank *b* are rows ``first`` to ``first + count - 1``.
 Every valid lane of those rows must belong to a tree in ``trees[b]``, and
 every valid tree in their headers must be in ``trees[b]``. Every node's
-feature must be in ``feature_mask``.
+feature must be in ``feature_mask``. No row or tree slot may be used by
+the models of two tenants.
 
 Evaluation and decisions
 ------------------------
@@ -481,9 +482,8 @@ and ahead of its later decisions. Cancels are not held by the tenant's
 token bucket, but they count against its ``OUT_WEIGHT``. A tenant that
 faults still sends the cancels of records it had sent.
 
-A decision of the open frame waits in its queue while its message number
-within the frame is 256 or more, or while the tenant's cancels of an
-earlier bad frame are still being sent, until its own frame closes.
+A decision of the open frame whose message number within the frame is
+256 or more waits in its queue until its frame closes.
 
 Latency
 ~~~~~~~
@@ -745,10 +745,12 @@ Registers
 
 The APB registers are 32 bits wide. A read returns the value that the
 register held in the cycle of its setup phase. Reads of write-only bits
-return zero.
-An access to an address not listed here completes with ``pslverr`` high,
-and a write there has no effect. Writes to read-only registers complete
-with ``pslverr`` high and no effect. Reset values are zero unless given.
+return zero. Bits outside the listed fields read as zero and ignore
+writes. An access to an address not listed here completes with
+``pslverr`` high, and a write there has no effect. Writes to read-only
+registers complete with ``pslverr`` high and no effect. A write to
+``FAULT`` completes without ``pslverr``, and only a 1 in bit 31 acts.
+Reset values are zero unless given.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -908,7 +910,8 @@ Tenant *t* has a block at 0x2000 + 0x400·\ *t*. Offsets:
    * - 0x0A0
      - ``COMPARES``
      - RO
-     - Valid lanes compared for the tenant
+     - Valid lanes compared for the tenant, lanes whose header entry is
+       not valid included
    * - 0x100 + 0x80·\ *s*
      - ``DESC[s]``
      - RW
@@ -1065,7 +1068,8 @@ several reasons apply, the lowest code is reported.
    * - 0
      - Accepted
    * - 1
-     - A row range leaves the tenant's row range, or runs past row 31
+     - A row range with a nonzero count leaves the tenant's row range, or
+       runs past row 31
    * - 2
      - A tree slot lies outside the tenant's slot range
    * - 4
@@ -1116,7 +1120,7 @@ table write.
      - Tree entry
    * - 0x20000 + 8·(512·(2·\ *b* + *h*) + *w*)
      - Leaf word *w* of sub-bank *h* of bank *b*
-     - Bits 15:0 leaf value
+     - Bits 15:0 leaf value. Other bits are ignored.
 
 Node word: bits 31:0 ``threshold``, 36:32 ``feature``, 45:40 ``pos``,
 49:48 ``tree_sel``, 63 ``valid``. Other bits are ignored.
