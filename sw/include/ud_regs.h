@@ -1,4 +1,4 @@
-/* Uppsala-DTE register and load map */
+/* Uppsala-DTE register and load map, full size */
 
 #ifndef UD_REGS_H
 #define UD_REGS_H

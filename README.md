@@ -279,6 +279,12 @@ classes, 64 leaf words and four output records. At that size the flow's
 synthesis maps the whole top to 101,463 cells (`make gates`), which is
 why it is not laid out whole. Smaller tree-slot, class, queue or output
 counts would need width changes in several units, which were not made.
+At the layout size every address and field is packed by its counts:
+`FIELD` at 0x1000 + 4·(4·y + f), rows at 0x08000 + 8·(4·b + r),
+trees at 0x10000 + 8·(4·b + s), leaves at 0x20000 + 8·(64·(2·b + h) + w),
+a row-header entry of a valid bit above a two-bit tree slot, and every
+register field narrowed to the bits its count needs. The wheel keeps 32
+slots a bank. Other addresses of the full map answer `pslverr` or SLVERR.
 
 Every unit is constrained alike: one clock of 2.56 ns, setup at the slow
 corner (WC), hold at the fast corner (BC), and input and output delays of
