@@ -75,9 +75,8 @@ foreach port [all_outputs] {
   }
 }
 
-# Name the input port that starts the worst path of a check
-proc report_input {min_max scene} {
-  set path_end [lindex [find_timing_paths -path_delay $min_max -scenes $scene -group_path_count 1] 0]
+# Name the input port that starts a worst path
+proc report_input {min_max path_end} {
   if {$path_end eq ""} {
     return
   }
@@ -100,6 +99,9 @@ proc report_units {min_max scene} {
   set count {}
   foreach path_end [find_timing_paths -path_delay $min_max -scenes $scene -slack_max 0 \
     -group_path_count 100000 -endpoint_path_count 1 -unique_paths_to_endpoint] {
+    if {$min_max eq "min" && [$path_end is_output_delay]} {
+      continue
+    }
     set pins [[$path_end path] pins]
     set unit [lindex [split [get_full_name [lindex $pins 0]] /] 0]
     dict incr count $unit
@@ -206,11 +208,30 @@ proc check_registered_inputs {} {
   puts "sta: registered inputs [expr {$failed ? "FAILED" : "passed"}]"
 }
 
+# In a linked top, fail on an output driven by the top's own cells, because only
+# the outputs of a unit are held by its layout
+proc check_top_outputs {} {
+  if {[llength [get_cells -quiet -filter "is_hierarchical == 1" *]] == 0} {
+    return
+  }
+  set own 0
+  foreach port [all_outputs] {
+    set net [get_nets -quiet [get_full_name $port]]
+    foreach driver [expr {$net eq "" ? {} : [sta::net_driver_pins $net]}] {
+      if {[string first / [get_full_name [$driver instance]]] < 0} {
+        puts "sta: output [get_full_name $port] is driven by [get_full_name $driver] of the top"
+        incr own
+      }
+    }
+  }
+  puts "sta: outputs driven from units [expr {$own ? "FAILED" : "passed"}]"
+}
+
 # Report setup at the slow corner
 if {"wc" in $corners} {
   set worst_setup [worst_slack -max -scene wc]
   puts "sta: setup at the slow corner"
-  report_input max wc
+  report_input max [lindex [find_timing_paths -path_delay max -scenes wc -group_path_count 1] 0]
   report_units max wc
   report_checks -path_delay max -scenes wc -group_path_count 1 -fields {fanout} -digits 1
   puts "sta: worst setup endpoints"
@@ -221,13 +242,35 @@ if {"wc" in $corners} {
   check_registered_inputs
 }
 
-# Report hold at the fast corner
+# Report hold at the fast corner for paths to flops and macros, and apart from
+# them for paths to outputs. Only the first fails the run, because the layout
+# flow repairs output hold after clock tree synthesis and make pnr checks it.
 if {"bc" in $corners} {
-  set worst_hold [worst_slack -min -scene bc]
+  group_path -name outputs -to [all_outputs]
+  set worst_hold [dict create flops "" outputs ""]
+  set flop_path ""
+  foreach path_end [find_timing_paths -path_delay min -scenes bc -group_path_count 1] {
+    set kind [expr {[$path_end is_output_delay] ? "outputs" : "flops"}]
+    set slack [$path_end slack]
+    if {[dict get $worst_hold $kind] eq "" || $slack < [dict get $worst_hold $kind]} {
+      dict set worst_hold $kind $slack
+      if {$kind eq "flops"} {
+        set flop_path $path_end
+      }
+    }
+  }
   puts "sta: hold at the fast corner"
-  report_input min bc
+  report_input min $flop_path
   report_units min bc
+  check_top_outputs
   report_checks -path_delay min -scenes bc -group_path_count 1 -digits 1
-  puts "sta: worst hold slack (bc)"
-  puts [format "clk %.1f" $worst_hold]
+  dict for {kind slack} $worst_hold {
+    if {$kind eq "flops"} {
+      puts "sta: worst hold slack (bc)"
+    } else {
+      puts "sta: worst hold slack at outputs (bc), minimum output delay\
+        [format %.1f $output_min] ps, not failing this run"
+    }
+    puts "clk [expr {$slack eq "" ? "none" : [sta::format_time $slack 1]}]"
+  }
 }

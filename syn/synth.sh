@@ -97,7 +97,7 @@ runs="wc bc"
 for run in $runs; do
   CORNERS=${run/_/ } NETLISTS=$netlists timed sta_$run sta -no_init -exit "$syn_dir/sta.tcl" 2>&1 |
     grep --line-buffered -v "^Warning 1111" | tee "$OUT/sta_$run.log" |
-    { grep --line-buffered "^synth:\|^sta: \(cells\|[0-9]* data\|the worst\|[0-9]* units\|failing\|registered\)" || true; } | sed -u "s/^sta:/synth: $top/"
+    { grep --line-buffered "^synth:\|^sta: \(cells\|[0-9]* data\|the worst\|[0-9]* units\|failing\|registered\|output\)" || true; } | sed -u "s/^sta:/synth: $top/"
   echo "synth: $top timed ${run/_/ and } in $((SECONDS - start)) s, peak $(peak sta_$run) GiB"
 done
 for run in $runs; do cat "$OUT/sta_$run.log"; done >"$OUT/sta.log"
@@ -107,9 +107,14 @@ if grep -q "Creating black box" "$OUT/sta.log"; then
   exit 1
 fi
 
-# Fail a linked top whose registered inputs break the rule in ud.sdc or were not checked
+# Fail a linked top whose registered inputs break the rule in ud.sdc or were not
+# checked, or whose outputs are not all driven from its units
 if [ "${REPAIR:-1}" = link ] && ! grep -q "^sta: registered inputs passed" "$OUT/sta.log"; then
   echo "synth: $top FAILED, registered inputs not driven straight from flops or not checked, see $OUT/sta.log"
+  exit 1
+fi
+if [ "${REPAIR:-1}" = link ] && ! grep -q "^sta: outputs driven from units passed" "$OUT/sta.log"; then
+  echo "synth: $top FAILED, outputs driven by the top's own cells or not checked, see $OUT/sta.log"
   exit 1
 fi
 
@@ -144,18 +149,25 @@ echo "synth: $top generic gates per submodule in $OUT/submodules_summary.txt"
 
 # Summarize
 cells=$(sed -n 's/^sta: cells \([0-9]*\)$/\1/p' "$OUT/sta.log" | head -1)
-setup=$(awk '/worst setup slack/ { f = 1 } f && /^clk / { print $2; exit }' "$OUT/sta.log")
-hold=$(awk '/worst hold slack/ { f = 1 } f && /^clk / { print $2; exit }' "$OUT/sta.log")
+slack() {
+  awk -v label="$1" 'index($0, label) == 1 { f = 1; next } f { print (($1 == "clk") ? $2 : ""); exit }' "$OUT/sta.log"
+}
+setup=$(slack "sta: worst setup slack (wc)")
+hold=$(slack "sta: worst hold slack (bc)")
+output_hold=$(slack "sta: worst hold slack at outputs (bc)")
 memory=$(for stage in yosys repair sta_wc sta_bc sta_wc_bc; do
   if [ -f "$OUT/$stage.time" ]; then peak $stage && echo; fi
 done | sort -n | tail -1)
-summary="cells ${cells:-?} setup ${setup:-?} ps (WC) hold ${hold:-?} ps (BC) peak ${memory:-?} GiB time $(((SECONDS - begin) / 60)) min"
+summary="cells ${cells:-?} setup ${setup:-?} ps (WC) hold ${hold:-?} ps (BC)\
+ output hold ${output_hold:-?} ps (BC, not failing) peak ${memory:-?} GiB time $(((SECONDS - begin) / 60)) min"
 echo "$top ${defines:-full} $summary" >"$OUT/summary.txt"
 echo "synth: $top $summary"
 
-# Fail on a missing count or slack, or a negative slack
+# Fail on a missing count or slack, or a negative slack. A negative output hold
+# slack is only reported, because the layout flow repairs output hold after
+# clock tree synthesis and make pnr fails on it.
 number='^-?[0-9]+(\.[0-9]+)?$'
-if ! [[ $cells =~ ^[0-9]+$ && $setup =~ $number && $hold =~ $number ]]; then
+if ! [[ $cells =~ ^[0-9]+$ && $setup =~ $number && $hold =~ $number && $output_hold =~ $number ]]; then
   echo "synth: $top FAILED, cell count or slack not found in $OUT/sta.log"
   exit 1
 fi

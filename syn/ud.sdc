@@ -9,6 +9,10 @@ set output_max [expr {0.30 * $clk_period}]
 # Every unit is hold-fixed on the assumption that its inputs hold until input_min
 # after the edge, so every output must hold that long too. A negative minimum
 # output delay makes the hold check at an output require exactly that.
+# The top's outputs take the same budget, which is what the top assumes of the
+# outside at its inputs. They are ports of ud_egress and ud_regs with no cell of
+# the top between, so the layouts of those units meet it, and sta.tcl fails a
+# linked top whose own cells drive an output.
 set output_min [expr {-$input_min}]
 
 # Find clock and reset ports, named clk and rst_n at the top and clk_i and rst_ni on a unit
