@@ -185,6 +185,17 @@ save memory. It is the only run that times the paths between units. The
 top's own logic is not repaired, because OpenROAD cannot link the units
 as black boxes.
 
+Each run reports two hold figures. The hold slack in the table below is
+that of the paths that end at flops and macros, and a negative one fails
+the run. The hold slack at output ports is printed beside it but does not
+fail the run. Nothing repairs hold before placement, and a flop that
+drives an output directly misses the output's hold budget (see Layout).
+The layout flow repairs these paths after clock tree synthesis, and
+`make pnr` fails on any that remain. The top's outputs have the same
+budget as a unit's. They are outputs of `ud_egress` and `ud_regs`, whose
+layouts meet it, and the whole-top run fails if a cell of the top itself
+drives an output.
+
 OpenSTA makes one tag per input delay, and its search slows down with the
 square of the number of constrained inputs (`ud_cmp` has 28,909).
 `syn/sta.tcl` therefore moves the loads of every data input onto one new
@@ -281,8 +292,13 @@ why it is not laid out whole. Smaller tree-slot, class, queue or output
 counts would need width changes in several units, which were not made.
 
 Every unit is constrained alike: one clock of 2.56 ns, setup at the slow
-corner (WC), hold at the fast corner (BC), and input and output delays of
-5% (minimum) and 30% (maximum) of the period on every port. The reset is
+corner (WC), hold at the fast corner (BC), a maximum delay of 30% of the
+period on every input and output, and a minimum delay of 5% on every
+input and -5% on every output. Every unit assumes that its inputs hold
+until 128 ps after the clock edge and guarantees the same at its outputs,
+so a path from a flop of one unit to a flop of another meets hold at the
+fast corner when both units are laid out alone. The whole top in
+`make synth` times those paths directly, with ideal clocks. The reset is
 asserted asynchronously and released in step with the clock, because its
 release is synchronized upstream. In the flow its release is timed like
 any input, by the recovery and removal checks of every flop, once the
