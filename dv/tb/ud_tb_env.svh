@@ -21,6 +21,7 @@ class ud_tb_env;
   bit enabled[NumTenants];
 
   int next_frame;
+  longint unsigned reset_edges;
 
   localparam int unsigned RetireRegs[4] = '{
       TenDropOverflow,
@@ -105,6 +106,41 @@ class ud_tb_env;
     repeat (cycles) @(posedge vif.clk);
     release_reset();
     log.info("reset released");
+  endtask
+
+  // Name an output that differs from its reset value
+  static function string reset_mismatch(string port, logic [63:0] value, logic [63:0] expected);
+    if (value === expected) return "";
+    return $sformatf(" %s 0x%0h (expected 0x%0h)", port, value, expected);
+  endfunction
+
+  // Check every output against its reset value at each edge in reset. The values are sampled
+  // just before the edge, so an edge in the same time step as the fall of rst_n is skipped,
+  // because the block was not yet in reset before it.
+  task watch_reset();
+    forever begin
+      string wrong;
+      @(vif.sampled);
+      if (vif.sampled.rst_n !== 1'b0) continue;
+      reset_edges++;
+      wrong = {
+        reset_mismatch("dec_tvalid", vif.sampled.dec_tvalid, 0),
+        reset_mismatch("dec_tdata", vif.sampled.dec_tdata, 0),
+        reset_mismatch("dec_tlast", vif.sampled.dec_tlast, 1),
+        reset_mismatch("dec_tuser", vif.sampled.dec_tuser, 0),
+        reset_mismatch("dec_tdest", vif.sampled.dec_tdest, 0),
+        reset_mismatch("apb_pready", vif.sampled.apb_pready, 0),
+        reset_mismatch("apb_prdata", vif.sampled.apb_prdata, 0),
+        reset_mismatch("apb_pslverr", vif.sampled.apb_pslverr, 0),
+        reset_mismatch("load_awready", vif.sampled.load_awready, 0),
+        reset_mismatch("load_wready", vif.sampled.load_wready, 0),
+        reset_mismatch("load_bvalid", vif.sampled.load_bvalid, 0),
+        reset_mismatch("load_bresp", vif.sampled.load_bresp, 0),
+        reset_mismatch("load_bid", vif.sampled.load_bid, 0),
+        reset_mismatch("irq", vif.sampled.irq, 0)
+      };
+      log.check(wrong == "", {"outputs in reset:", wrong});
+    end
   endtask
 
   task start();
@@ -427,6 +463,9 @@ class ud_tb_env;
   // Close the test and return its verdict
   function bit finish(string name);
     board.final_check();
+    log.check(reset_edges > 0, "testbench: no edge in reset was checked");
+    log.info($sformatf("%s: %0d edges in reset, every output checked against its reset value", name,
+                       reset_edges));
     log.info($sformatf(
              "%s: %0d records matched, %0d feed beats, %0d APB, %0d AXI bursts",
              name,

@@ -54,4 +54,12 @@ interface ud_tb_if
   logic            [    AxiIdW-1:0] load_bid;
 
   logic                             irq;
+
+  // Outputs as they stood just before each edge
+  clocking sampled @(posedge clk);
+    input rst_n, dec_tvalid, dec_tdata, dec_tlast, dec_tuser, dec_tdest;
+    input apb_pready, apb_prdata, apb_pslverr;
+    input load_awready, load_wready, load_bvalid, load_bresp, load_bid;
+    input irq;
+  endclocking
 endinterface

@@ -866,21 +866,6 @@
 
   // Reset with every port busy
 
-  // Check at every edge of reset that no port takes or offers a transfer
-  bit reset_watching;
-
-  task reset_watch();
-    while (reset_watching) begin
-      @(posedge env.vif.clk);
-      if (env.vif.rst_n !== 1'b0) continue;
-      env.log.check(env.vif.apb_pready === 1'b0, "apb_pready high in reset");
-      env.log.check(env.vif.load_awready === 1'b0, "load_awready high in reset");
-      env.log.check(env.vif.load_wready === 1'b0, "load_wready high in reset");
-      env.log.check(env.vif.load_bvalid === 1'b0, "load_bvalid high in reset");
-      env.log.check(env.vif.dec_tvalid === 1'b0, "dec_tvalid high in reset");
-    end
-  endtask
-
   // A single-beat write driven right after an edge, with the edges it waited for awready and
   // wready and the cycles from its W beat to B
   task reset_first_write(longint unsigned addr, longint unsigned data, output int aw_wait,
@@ -1033,10 +1018,6 @@
     env.vif.apb_penable <= 1'b1;
     env.log.check(cut_frame.beat_cycle.size() < cut_frame.beats() - 8,
                   "testbench: the feed frame ends before the reset");
-    reset_watching = 1'b1;
-    fork
-      reset_watch();
-    join_none
     #(ClockPeriodPs / 2);
     env.vif.rst_n = 1'b0;
     env.forget_state();
@@ -1079,7 +1060,6 @@
     repeat (2) @(posedge env.vif.clk);
     release_cycle = env.vif.cycle;
     env.vif.rst_n <= 1'b1;
-    reset_watching = 1'b0;
     fork
       reset_first_write(64'h08000 + 64'(8 * row), header, aw_wait[0], w_wait[0], b_wait[0],
                         resp[0]);

@@ -15,26 +15,10 @@
   int sweep_shortest;
   int sweep_aw_idle;
   int sweep_w_idle;
-  bit sweep_watching;
-  int sweep_reset_edges;
   int sweep_resync[2];
   int sweep_records_after;
-
-  // Check every edge in reset for an output valid or ready
-  task sweep_watch();
-    while (sweep_watching) begin
-      @(posedge env.vif.clk);
-      if (env.vif.rst_n !== 1'b0) continue;
-      sweep_reset_edges++;
-      env.log.check(env.vif.dec_tvalid === 1'b0, "dec_tvalid high in reset");
-      env.log.check(env.vif.apb_pready === 1'b0, "apb_pready high in reset");
-      env.log.check(env.vif.apb_pslverr === 1'b0, "apb_pslverr high in reset");
-      env.log.check(env.vif.load_awready === 1'b0, "load_awready high in reset");
-      env.log.check(env.vif.load_wready === 1'b0, "load_wready high in reset");
-      env.log.check(env.vif.load_bvalid === 1'b0, "load_bvalid high in reset");
-      env.log.check(env.vif.irq === 1'b0, "irq high in reset");
-    end
-  endtask
+  int sweep_held;
+  int sweep_sent;
 
   // Present the single-beat leaf write on AW and W
   function void sweep_offer(bit [AxiIdW-1:0] id, longint unsigned data);
@@ -279,6 +263,8 @@
     if (last && stall)
       env.log.check(presented && held,
                     "testbench: the watched record is not held on dec_tvalid at the last offset");
+    if (presented && held) sweep_held++;
+    else if (presented) sweep_sent++;
 
     // Offer the leaf write and, when reset spans two edges or more, an APB write to IRQ_MASK
     do value = shortint'(rng.irange(-30000, 30000)); while (value == sweep_leaf_tree.leaf[0]);
@@ -459,10 +445,6 @@
                  ));
 
     // Sweep the offsets for every reset length, with the gateway ready and stalled
-    sweep_watching = 1'b1;
-    fork
-      sweep_watch();
-    join_none
     for (int stall = 0; stall < 2; stall++) begin
       foreach (sweep_lengths[i]) begin
         for (int offset = 0; offset <= last_offset; offset++) begin
@@ -470,20 +452,26 @@
           steps++;
         end
         env.log.info($sformatf(
-                     "%0d steps done, %0d edges in reset checked", steps, sweep_reset_edges));
+                     "%0d steps done, %0d edges in reset checked", steps, env.reset_edges));
       end
     end
-    sweep_watching = 1'b0;
 
     env.log.info($sformatf(
                  "%0d resets, %0d edges in reset, parser resynchronized %0d times by the cut frame and %0d by the next, %0d records after reset",
                  steps,
-                 sweep_reset_edges,
+                 env.reset_edges,
                  sweep_resync[1],
                  sweep_resync[0],
                  sweep_records_after
                  ));
+    env.log.info($sformatf(
+                 "watched record held on dec_tvalid at %0d resets and already taken at %0d",
+                 sweep_held,
+                 sweep_sent
+                 ));
     env.log.check(sweep_resync[0] > 0 && sweep_resync[1] > 0,
                   "testbench: the sweep misses a case of the parser restart");
+    env.log.check(sweep_held > 0 && sweep_sent > 0,
+                  "testbench: the sweep never resets with the watched record held or just taken");
     finish_traffic('{t});
   endtask

@@ -113,6 +113,12 @@ module ud_tb_top;
     $display("test %s seed %0d", name, seed);
 
     tests = new(bus, seed);
+
+    // Check the outputs at every edge in reset
+    fork
+      tests.env.watch_reset();
+    join_none
+
     // Start with a reset edge, because the power-up level of rst_n is random
     tests.env.drive_idle();
     bus.rst_n = 1'b1;
