@@ -36,6 +36,11 @@ Testbench
        latency from the beat of the last referenced byte
    * - Cycle watchdog
      - Fails a test that stops making progress
+   * - Reset check
+     - Runs in every test and compares every output with its reset value
+       at every clock edge while ``rst_n`` is low. The outputs are
+       sampled just before the edge, so an edge in the same time step as
+       the fall of ``rst_n`` is not checked.
    * - Net probe
      - Bound into ``ud_top``, samples the nets between the units (grants,
        merges, exit-leaf requests, scoring admissions, sums, queue and
@@ -272,10 +277,13 @@ final line with its pass and fail counts.
      - Top
      - Resets of 1, 2 and 5 edges at every cycle offset from the last beat
        of a watched message to the cycle after its record is presented,
-       with the gateway ready and stalled. Nothing from before the reset
-       comes out or is counted after it, a leaf write and an APB access
-       in the first cycle complete as on an idle port, and the traffic
-       after the reset is decided as the reference model says.
+       with the gateway ready and stalled. Some resets fall while the
+       record is held on ``dec_tvalid`` and some just after it was taken,
+       so the output register holds a record when reset is asserted.
+       Nothing from before the reset comes out or is counted after it, a
+       leaf write and an APB access in the first cycle complete as on an
+       idle port, and the traffic after the reset is decided as the
+       reference model says.
    * - ``review_load_window``
      - Top
      - The latency of one-beat 8-byte messages for the 32-tree model with
@@ -809,18 +817,21 @@ because it fails without the mutant too. The 30 rows were drawn once by
 ``make mutants-draw``, half of them on control lines, and later draws only
 add rows. A unit's rows run once that unit's own tests pass
 (``dv/mutants/enabled.txt``). Up to two survivors may be waived with the
-argument for their equivalence (``dv/mutants/waived.txt``). The two
-waived rows are proved equivalent at the reduced size by
+argument for their equivalence (``dv/mutants/waived.txt``). Row 2 is
+waived. It is proved equivalent at the reduced size by
 ``scripts/mutant_proof.sh``, a SymbiYosys k-induction miter of
 ``ud_egress`` with and without the mutated line, which runs outside CI
-because each proof takes about a quarter of an hour. With
+because the proof takes about a quarter of an hour. With
 ``MUTANT_SIZE=full`` the script runs the miter at the shipped size, where
 its induction step did not finish within an hour, and with
 ``MUTANT_SIZE=layout`` at the layout size. The script also takes rows of
-``ud_sched_queue``. Other survivors are listed as known issues in
+``ud_sched_queue``. Row 15 drops the reset of the output register's
+``tuser`` payload and is caught by ``reset_sweep``, because the reset
+check sees the last record's class and flags on ``dec_tuser`` in reset.
+Other survivors are listed as known issues in
 ``dv/mutants/survivors.txt`` and in the README. Row 7 is one of them. It
 is proved equivalent at the reduced and layout sizes by the queue miter,
-but is not waived, because both waivers are used.
+but not at the shipped size.
 
 Still to be written
 -------------------

@@ -160,9 +160,12 @@ all 15 pass. `make mutants` runs the 30 planted faults of
 `lone_head` case, row 40 by `reset_sweep`, and row 3 by the scheduler
 bench's `fault_idle_late_latch` case. All three were killed in the CI run
 above. Row 7 is listed in
-`dv/mutants/survivors.txt` (see known issues). The waived rows 2 and 15
-are proved equivalent at the reduced size only, because the full-size
-miters did not finish in an hour each.
+`dv/mutants/survivors.txt` (see known issues). Row 15 is caught by
+`reset_sweep`, whose check of every output in reset sees the last
+record's class and flags on `dec_tuser`. It was killed by
+`make mutants IDS=15`, outside the CI run above. The waived row 2 is
+proved equivalent at the reduced size only, because the full-size miter
+did not finish in an hour.
 
 ## Synthesis
 
@@ -390,8 +393,7 @@ probe or by reading the design. Every feature is built.
   tenant's queue to empty entries, whose marks are cleared when the
   entry is next reserved and show only in the head cause while the head
   is not valid. `scripts/mutant_proof.sh` proves it equivalent at the
-  reduced and layout sizes (outside CI, not at full size), but it is not
-  waived, because both waivers are used.
+  reduced and layout sizes (outside CI), but not at full size.
 - Commit check: a `nout` outside 1 to 8 is accepted at commit, and the
   records such a model gives are not defined. They stay the tenant's
   own.
@@ -439,9 +441,9 @@ probe or by reading the design. Every feature is built.
   bad frame, the cancels backed up into the output queues and tenant 7
   alone dropped 34 messages as overflow. `release_share` leaves 400 idle
   cycles after its bad frame.
-- The two waived mutants are proved equivalent at the reduced size only
-  (`scripts/mutant_proof.sh`, outside CI). The full-size miters did not
-  finish their induction step within an hour each.
+- The waived mutant, row 2, is proved equivalent at the reduced size only
+  (`scripts/mutant_proof.sh`, outside CI). The full-size miter did not
+  finish its induction step within an hour.
 - A straddling row of a tenant inside its share takes up to two bank
   cycles per message (its prefix pass and a redundant full pass). Both
   count in `ROWS` and `COMPARES`.
