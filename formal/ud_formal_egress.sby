@@ -6,12 +6,13 @@ depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -D UD_REDUCED ud_pkg.sv ud_lowest_one.sv ud_egress_cancel.sv ud_egress.sv ud_formal_egress.sv --top ud_formal_egress
+read_slang -D UD_REDUCED ud_pkg.sv ud_lowest_one.sv ud_egress_cancel.sv ud_egress_arbiter.sv ud_egress.sv ud_formal_egress.sv --top ud_formal_egress
 prep -top ud_formal_egress
 
 [files]
 ../rtl/ud_pkg.sv
 ../rtl/common/ud_lowest_one.sv
 ../rtl/egress/ud_egress_cancel.sv
+../rtl/egress/ud_egress_arbiter.sv
 ../rtl/egress/ud_egress.sv
 ud_formal_egress.sv

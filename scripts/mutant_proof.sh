@@ -51,7 +51,8 @@ PY
 # Pick the sources and solver of the mutated module
 case $module in
   ud_egress)
-    sources="$repo/rtl/common/ud_lowest_one.sv $repo/rtl/egress/ud_egress_cancel.sv $repo/rtl/egress/ud_egress.sv"
+    sources="$repo/rtl/common/ud_lowest_one.sv $repo/rtl/egress/ud_egress_cancel.sv $repo/rtl/egress/ud_egress_arbiter.sv \
+      $repo/rtl/egress/ud_egress.sv"
     engine=boolector
     ;;
   ud_sched_queue)

@@ -107,9 +107,9 @@ module ud_egress_miter
     assert (u_gold.wr_ptr_q == u_mut.wr_ptr_q);
     assert (u_gold.count_q == u_mut.count_q);
     assert (u_gold.open_tag_q == u_mut.open_tag_q);
-    assert (u_gold.urgent_ptr_q == u_mut.urgent_ptr_q);
-    assert (u_gold.weighted_ptr_q == u_mut.weighted_ptr_q);
-    assert (u_gold.weighted_used_q == u_mut.weighted_used_q);
+    assert (u_gold.u_arbiter.urgent_ptr_q == u_mut.u_arbiter.urgent_ptr_q);
+    assert (u_gold.u_arbiter.weighted_ptr_q == u_mut.u_arbiter.weighted_ptr_q);
+    assert (u_gold.u_arbiter.weighted_used_q == u_mut.u_arbiter.weighted_used_q);
     assert (u_gold.level_q == u_mut.level_q);
     assert (u_gold.out_valid_q == u_mut.out_valid_q);
     assert (u_gold.out_data_q == u_mut.out_data_q);

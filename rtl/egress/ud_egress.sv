@@ -95,15 +95,11 @@ module ud_egress
   logic                                            out_free;
   logic           [NumTenants-1:0]                 urgent_set;
   logic           [NumTenants-1:0]                 weighted_set;
+  logic           [NumTenants-1:0][   WeightW-1:0] out_weight;
   logic           [NumTenants-1:0]                 grant;
   logic                                            granted;
   logic           [   TenantW-1:0]                 grant_tenant;
   ud_rec_t                                         grant_rec;
-  logic           [   TenantW-1:0]                 urgent_ptr_q;
-  logic           [   TenantW-1:0]                 weighted_ptr_q;
-  logic           [   WeightW-1:0]                 weighted_used_q;
-  logic           [   WeightW-1:0]                 weighted_used;
-  logic           [   WeightW-1:0]                 grant_weight;
 
   // Token buckets
   logic           [NumTenants-1:0]                 bucket_ok;
@@ -220,6 +216,7 @@ module ud_egress
   always_comb begin
     for (int t = 0; t < NumTenants; t++) begin
       out_backlogged[t] = queued_i[t] || cancel_busy[t] || (count_q[t] != '0);
+      out_weight[t] = tenant_cfg_i[t].out_weight;
     end
   end
 
@@ -227,17 +224,22 @@ module ud_egress
   assign urgent_set   = eligible & ~out_backlogged;
   assign weighted_set = eligible & out_backlogged;
 
+  ud_egress_arbiter u_arbiter (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .urgent_i      (urgent_set),
+      .weighted_i    (weighted_set),
+      .weight_i      (out_weight),
+      .granted_i     (granted),
+      .grant_o       (grant),
+      .grant_tenant_o(grant_tenant)
+  );
+
+  // Select the granted record, or the tenant's cancel
   always_comb begin
-    if (urgent_set != '0) begin
-      grant = rotate_first(urgent_set, urgent_ptr_q);
-    end else begin
-      grant = rotate_first(weighted_set, weighted_ptr_q);
-    end
-    grant_tenant = '0;
     grant_rec = '0;
     for (int t = 0; t < NumTenants; t++) begin
       if (grant[t]) begin
-        grant_tenant = TenantW'(t);
         grant_rec = cand[t].rec;
         // A tenant's cancels go ahead of its own decisions
         if (cancel_valid[t]) begin
@@ -254,28 +256,6 @@ module ud_egress
   assign sent_cancel = sent & cancel_valid;
   assign sent_record = sent & ~cancel_valid;
   assign granted = out_free && (grant != '0);
-
-  assign grant_weight = (tenant_cfg_i[grant_tenant].out_weight == '0) ? WeightW'(1)
-      : tenant_cfg_i[grant_tenant].out_weight;
-  assign weighted_used = (grant_tenant == weighted_ptr_q) ? weighted_used_q + 1'b1 : WeightW'(1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      urgent_ptr_q    <= '0;
-      weighted_ptr_q  <= '0;
-      weighted_used_q <= '0;
-    end else if (granted) begin
-      if (urgent_set != '0) begin
-        urgent_ptr_q <= grant_tenant + 1'b1;
-      end else if (weighted_used >= grant_weight) begin
-        weighted_ptr_q  <= grant_tenant + 1'b1;
-        weighted_used_q <= '0;
-      end else begin
-        weighted_ptr_q  <= grant_tenant;
-        weighted_used_q <= weighted_used;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Token buckets, one record being 256 units, cancels exempt
@@ -458,22 +438,6 @@ module ud_egress
     return (32'(ptr) == StoreDepth - 1) ? '0 : ptr + 1'b1;
   endfunction
 
-  // First set bit at or after a start position, wrapping around
-  function automatic logic [NumTenants-1:0] rotate_first(logic [NumTenants-1:0] set,
-                                                         logic [TenantW-1:0] start);
-    logic found;
-    rotate_first = '0;
-    found = 1'b0;
-    for (int o = 0; o < NumTenants; o++) begin
-      logic [TenantW-1:0] t;
-      t = start + TenantW'(o);
-      if (!found && set[t]) begin
-        rotate_first[t] = 1'b1;
-        found = 1'b1;
-      end
-    end
-  endfunction
-
   // First cause wins, and a fault of a record goes ahead of its frame closing bad
   function automatic ud_drop_cause_e drop_cause(ud_drop_cause_e cause, logic fault, logic void_msg);
     if (cause != DropNone) return cause;
@@ -500,10 +464,6 @@ module ud_egress
   // Checks
   // The checks sample the reset only to disable themselves.
   // verilator lint_off SYNCASYNCNET
-  initial begin
-    if (NumTenants != 2 ** TenantW) $fatal(1, "ud_egress: tenant count must be a power of two");
-  end
-
   a_stream_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tvalid_o && !tready_i |=> tvalid_o && $stable(
@@ -516,10 +476,6 @@ module ud_egress
       tlast_o
   ))
   else $error("ud_egress: stream beat changed before tready");
-
-  a_one_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant))
-  else $error("ud_egress: two tenants granted");
 
   a_first_class_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
