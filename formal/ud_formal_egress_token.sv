@@ -7,7 +7,6 @@ module ud_formal_egress_token
     input ud_dec_t                         dec_i,
     input ud_tenant_cfg_t [NumTenants-1:0] tenant_cfg_i,
     input ud_frame_t                       frame_i,
-    input logic           [NumTenants-1:0] queued_i,
     input logic                            tready_i,
     input logic           [   TenantW-1:0] watch_tenant_i,
     input logic           [           7:0] watch_index_i
@@ -73,7 +72,6 @@ module ud_formal_egress_token
       .dec_i       (dec_i),
       .tenant_cfg_i(tenant_cfg),
       .frame_i     (frame_i),
-      .queued_i    (queued_i),
       .release_o   (release_out),
       .out_credit_o(out_credit),
       .evt_o       (evt),

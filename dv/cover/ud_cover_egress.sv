@@ -7,7 +7,7 @@ module ud_cover_egress
     parameter int unsigned StoreW = $clog2(StoreDepth),
     parameter int unsigned EntryW = 1 + $bits(
         ud_drop_cause_e
-    ) + CountW + 2 + FrameTagW + MsgNoW + $bits(
+    ) + CountW + 3 + FrameTagW + MsgNoW + $bits(
         ud_rec_t
     )
 ) (
@@ -30,6 +30,7 @@ module ud_cover_egress
     logic [CountW-1:0]    gap;
     logic                 void_msg;
     logic                 fault;
+    logic                 urgent;
     logic [FrameTagW-1:0] frame_tag;
     logic [MsgNoW-1:0]    msg_no;
     ud_rec_t              rec;

@@ -8,7 +8,6 @@ module ud_egress_miter
     input ud_dec_t                         dec_i,
     input ud_tenant_cfg_t [NumTenants-1:0] tenant_cfg_i,
     input ud_frame_t                       frame_i,
-    input logic           [NumTenants-1:0] queued_i,
     input logic                            tready_i
 );
 
@@ -33,7 +32,6 @@ module ud_egress_miter
       .dec_i       (dec_i),
       .tenant_cfg_i(tenant_cfg),
       .frame_i     (frame_i),
-      .queued_i    (queued_i),
       .release_o   (gold_release),
       .out_credit_o(gold_credit),
       .evt_o       (gold_evt),
@@ -51,7 +49,6 @@ module ud_egress_miter
       .dec_i       (dec_i),
       .tenant_cfg_i(tenant_cfg),
       .frame_i     (frame_i),
-      .queued_i    (queued_i),
       .release_o   (mut_release),
       .out_credit_o(mut_credit),
       .evt_o       (mut_evt),

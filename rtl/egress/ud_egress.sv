@@ -7,14 +7,13 @@ module ud_egress
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
-    // The urgent bit and model slot are not needed to send a decision, and only the fault flag
-    // and egress settings of a tenant are read.
+    // The model slot is not needed to send a decision, and only the fault flag and egress
+    // settings of a tenant are read.
     // verilator lint_off UNUSEDSIGNAL
     input  dec_t                            dec_i,
     input  ud_tenant_cfg_t                  tenant_cfg_i[NumTenants],
     // verilator lint_on UNUSEDSIGNAL
     input  ud_frame_t                       frame_i,
-    input  logic           [NumTenants-1:0] queued_i,
     output ud_release_t                     release_o,
     output logic           [NumTenants-1:0] out_credit_o,
     output ud_egress_evt_t                  evt_o       [NumTenants],
@@ -45,6 +44,7 @@ module ud_egress
     logic [CountW-1:0]    gap;
     logic                 void_msg;
     logic                 fault;
+    logic                 urgent;
     logic [FrameTagW-1:0] frame_tag;
     logic [MsgNoW-1:0]    msg_no;
     ud_rec_t              rec;
@@ -127,6 +127,7 @@ module ud_egress
   assign arrival.gap = dec_i.tag.gap;
   assign arrival.void_msg = dec_i.tag.void_msg || closed_bad(dec_i.tag.frame_tag);
   assign arrival.fault = dec_i.fault;
+  assign arrival.urgent = dec_i.urgent;
   assign arrival.frame_tag = dec_i.tag.frame_tag;
   assign arrival.msg_no = dec_i.tag.msg_no;
   assign arrival.rec = dec_i.rec;
@@ -209,13 +210,12 @@ module ud_egress
   end
 
   // ---------------------------------------------------------------------------
-  // Arbiter: tenants with an empty feature-vector queue first, then weighted round robin
+  // Arbiter: urgent heads first, then weighted round robin
 
-  // A tenant with cancels to drain or a second entry queued is bursting at the output, and
-  // waits in the second class with the tenants whose feature-vector queue holds an entry.
+  // Rank a tenant second while its head is outside its share or it has cancels to send
   always_comb begin
     for (int t = 0; t < NumTenants; t++) begin
-      out_backlogged[t] = queued_i[t] || cancel_busy[t] || (count_q[t] != '0);
+      out_backlogged[t] = !cand[t].urgent || cancel_busy[t];
       out_weight[t] = tenant_cfg_i[t].out_weight;
     end
   end
@@ -477,10 +477,20 @@ module ud_egress
   ))
   else $error("ud_egress: stream beat changed before tready");
 
+  // Find the first class from the queue state
+  logic [NumTenants-1:0] first_class;
+
+  always_comb begin
+    for (int t = 0; t < NumTenants; t++) begin
+      first_class[t] = (head_valid_q[t] ? head_q[t].urgent : arriving[t] && dec_i.urgent)
+          && !cancel_busy[t];
+    end
+  end
+
   a_first_class_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (eligible & ~out_backlogged) != '0 |-> (grant & out_backlogged) == '0)
-  else $error("ud_egress: a bursting tenant granted ahead of one that is not");
+      (eligible & first_class) != '0 |-> (grant & ~first_class) == '0)
+  else $error("ud_egress: tenant granted ahead of an urgent head");
 
   a_grant_eligible :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (grant & ~eligible) == '0)

@@ -28,7 +28,6 @@ module tb_ud_egress;
   ud_dec_t                          dec = '0;
   ud_tenant_cfg_t                   tenant_cfg     [NumTenants];
   ud_frame_t                        frame = '0;
-  logic            [NumTenants-1:0] queued = '0;
   ud_release_t                      release_ctx;
   logic            [NumTenants-1:0] out_credit;
   ud_egress_evt_t                   evt            [NumTenants];
@@ -67,6 +66,7 @@ module tb_ud_egress;
   int                               close_percent;
   int                               bad_percent;
   int                               fault_percent;
+  int                               urgent_percent [NumTenants];
   bit                               writing;
 
   always #(Period / 2) clk = !clk;
@@ -79,7 +79,6 @@ module tb_ud_egress;
       .dec_i       (dec),
       .tenant_cfg_i(tenant_cfg),
       .frame_i     (frame),
-      .queued_i    (queued),
       .release_o   (release_ctx),
       .out_credit_o(out_credit),
       .evt_o       (evt),
@@ -250,10 +249,10 @@ module tb_ud_egress;
     dec = '0;
     frame = '0;
     tready = 1'b0;
-    queued = '0;
     for (int t = 0; t < NumTenants; t++) begin
       tenant_cfg[t] = '0;
       tenant_cfg[t].enable = 1'b1;
+      urgent_percent[t] = 0;
       pending[t].delete();
       open_sent[t].delete();
       to_cancel[t].delete();
@@ -299,6 +298,7 @@ module tb_ud_egress;
   function automatic void write_entry(int t, bit token);
     dec = '0;
     dec.valid = 1'b1;
+    dec.urgent = ($urandom_range(99) < urgent_percent[t]);
     dec.fault = !token && ($urandom_range(99) < fault_percent);
     dec.tag.tenant = TenantW'(t);
     dec.tag.ctx = CtxW'($urandom);
@@ -330,7 +330,6 @@ module tb_ud_egress;
     dec = '0;
     frame = '0;
     tready = ($urandom_range(99) < ready_percent);
-    queued = NumTenants'($urandom);
 
     // Write for the first tenant in a random order that holds a credit
     if (writing && ($urandom_range(99) < write_percent)) begin
@@ -509,15 +508,128 @@ module tb_ud_egress;
     end_test();
   endtask
 
+  // Collect the tenants of the next decision beats, the first being the one in the register
+  task automatic collect_beats(input int count, output int tenants[$]);
+    tenants.delete();
+    for (int cycle = 0; (cycle < 20 * count) && (tenants.size() < count); cycle++) begin
+      if (tvalid && tready && !tuser[CancelBit]) tenants.push_back(int'(tdest));
+      @(negedge clk);
+    end
+    check(tenants.size() == count, $sformatf("%0d beats, expected %0d", tenants.size(), count));
+  endtask
+
+  // Name tenants in decimal, in the order given
+  function automatic string tenant_list(int tenants[$]);
+    string list;
+    list = "";
+    foreach (tenants[i]) begin
+      list = {list, (i == 0) ? "" : " ", $sformatf("%0d", tenants[i])};
+    end
+    return list;
+  endfunction
+
+  // Stall the output behind one record of a tenant, so that the next writes wait in the queues
+  task automatic stall_behind(int t);
+    tready = 1'b0;
+    @(negedge clk);
+    write_entry(t, 1'b0);
+  endtask
+
+  // Urgent heads go ahead of those outside their shares, and urgent tenants take turns
+  task automatic test_urgent_first();
+    localparam int Backlogged = 1;
+    localparam int Urgent = 3;
+    localparam int Partner = 6;
+    localparam int Records = 5;
+    int beats[$];
+    begin_test("urgent_first", 0);
+    apply_reset();
+    urgent_percent[Urgent]  = 100;
+    urgent_percent[Partner] = 100;
+
+    // Write both tenants' records in a different order each round, then send them all
+    for (int round = 0; round < 4; round++) begin
+      stall_behind(Backlogged);
+      for (int i = 0; i < 2 * Records; i++) begin
+        bit urgent;
+        case (round)
+          0: urgent = (i >= Records);
+          1: urgent = (i < Records);
+          default: urgent = ((i + round) % 2 == 0);
+        endcase
+        @(negedge clk);
+        write_entry(urgent ? Urgent : Backlogged, 1'b0);
+      end
+      @(negedge clk);
+      dec = '0;
+      tready = 1'b1;
+      collect_beats(2 * Records + 1, beats);
+      $display("[%0t]   round %0d, tenants in order sent: %s", $time, round, tenant_list(beats));
+      foreach (beats[i]) begin
+        int want;
+        want = ((i > 0) && (i <= Records)) ? Urgent : Backlogged;
+        check(beats[i] == want, $sformatf(
+              "round %0d beat %0d to tenant %0d, expected %0d", round, i, beats[i], want));
+      end
+    end
+
+    // Alternate two urgent tenants, with the backlogged tenant waiting behind both
+    for (int round = 0; round < 2; round++) begin
+      stall_behind(Backlogged);
+      for (int i = 0; i < 3 * Records; i++) begin
+        @(negedge clk);
+        write_entry((i % 3 == 0) ? Backlogged : (i % 3 == 1) ? Urgent : Partner, 1'b0);
+      end
+      @(negedge clk);
+      dec = '0;
+      tready = 1'b1;
+      collect_beats(3 * Records + 1, beats);
+      $display("[%0t]   round %0d, tenants in order sent: %s", $time, round, tenant_list(beats));
+      foreach (beats[i]) begin
+        if ((i == 0) || (i > 2 * Records)) begin
+          check(beats[i] == Backlogged, $sformatf(
+                "round %0d beat %0d to tenant %0d, expected %0d", round, i, beats[i], Backlogged));
+        end else begin
+          check((beats[i] == Urgent) || (beats[i] == Partner), $sformatf(
+                "round %0d beat %0d to tenant %0d, expected an urgent one", round, i, beats[i]));
+          if (i > 1) begin
+            check(beats[i] != beats[i-1], $sformatf(
+                  "round %0d beats %0d and %0d both to tenant %0d", round, i - 1, i, beats[i]));
+          end
+        end
+      end
+    end
+
+    // Load an urgent record that arrives at an empty queue while the backlogged tenant streams
+    stall_behind(Backlogged);
+    for (int i = 0; i < Records; i++) begin
+      @(negedge clk);
+      write_entry(Backlogged, 1'b0);
+    end
+    @(negedge clk);
+    dec = '0;
+    tready = 1'b1;
+    repeat (2) @(negedge clk);
+    write_entry(Urgent, 1'b0);
+    @(negedge clk);
+    dec = '0;
+    check(tvalid && (32'(tdest) == Urgent), $sformatf(
+          "urgent record at an empty queue waited, tenant %0d in the register", tdest));
+    drain();
+    report_totals();
+    end_test();
+  endtask
+
   task automatic test_random(input string name, input int unsigned seed, input int tokens,
                              input int ready, input int bad, input int faults, input int cycles);
     begin_test(name, seed);
     void'($urandom(seed));
     apply_reset();
 
-    // Rate-limit and weight some tenants
+    // Rate-limit and weight some tenants, and keep some inside their shares
     for (int t = 0; t < NumTenants; t++) begin
       tenant_cfg[t].out_weight = WeightW'($urandom_range(3));
+      urgent_percent[t] = 50 * $urandom_range(2);
       if ($urandom_range(3) == 0) begin
         tenant_cfg[t].bucket_rate  = 16'($urandom_range(16, 200));
         tenant_cfg[t].bucket_depth = 16'($urandom_range(4));
@@ -543,6 +655,7 @@ module tb_ud_egress;
     for (int t = 0; t < NumTenants; t++) tenant_cfg[t] = '0;
     test_tokens_stalled();
     test_lone_head();
+    test_urgent_first();
     test_random("mixed", 1, 30, 70, 0, 0, 6000);
     test_random("mixed", 2, 60, 40, 0, 0, 6000);
     test_random("bad_frames", 3, 30, 60, 40, 0, 6000);
