@@ -8,7 +8,6 @@ module ud_egress_miter
     input ud_dec_t                         dec_i,
     input ud_tenant_cfg_t [NumTenants-1:0] tenant_cfg_i,
     input ud_frame_t                       frame_i,
-    input logic           [NumTenants-1:0] queued_i,
     input logic                            tready_i
 );
 
@@ -33,7 +32,6 @@ module ud_egress_miter
       .dec_i       (dec_i),
       .tenant_cfg_i(tenant_cfg),
       .frame_i     (frame_i),
-      .queued_i    (queued_i),
       .release_o   (gold_release),
       .out_credit_o(gold_credit),
       .evt_o       (gold_evt),
@@ -51,7 +49,6 @@ module ud_egress_miter
       .dec_i       (dec_i),
       .tenant_cfg_i(tenant_cfg),
       .frame_i     (frame_i),
-      .queued_i    (queued_i),
       .release_o   (mut_release),
       .out_credit_o(mut_credit),
       .evt_o       (mut_evt),
@@ -107,9 +104,9 @@ module ud_egress_miter
     assert (u_gold.wr_ptr_q == u_mut.wr_ptr_q);
     assert (u_gold.count_q == u_mut.count_q);
     assert (u_gold.open_tag_q == u_mut.open_tag_q);
-    assert (u_gold.urgent_ptr_q == u_mut.urgent_ptr_q);
-    assert (u_gold.weighted_ptr_q == u_mut.weighted_ptr_q);
-    assert (u_gold.weighted_used_q == u_mut.weighted_used_q);
+    assert (u_gold.u_arbiter.urgent_ptr_q == u_mut.u_arbiter.urgent_ptr_q);
+    assert (u_gold.u_arbiter.weighted_ptr_q == u_mut.u_arbiter.weighted_ptr_q);
+    assert (u_gold.u_arbiter.weighted_used_q == u_mut.u_arbiter.weighted_used_q);
     assert (u_gold.level_q == u_mut.level_q);
     assert (u_gold.out_valid_q == u_mut.out_valid_q);
     assert (u_gold.out_data_q == u_mut.out_data_q);
