@@ -48,7 +48,9 @@ TOP_TESTS := smoke:1 fields:1 ties:1 depth:1 dr1_back_to_back:1 random_line_rate
   jumbo_bad_close:1 host_claim_rows:1 host_claim_leaves:1 dr2_queue_race:1 backlog_timing:1 reset_ports:1 \
   review_load_window:1 review_claim_isolation:1 release_share:1 drop_order:1 claim_row_bound:1 \
   claim_leaf_bound:1 share_priority:1 throughput_straddle:1 throughput_straddle_eight:1 \
-  reset_sweep:1 fault_leaf_pair:1
+  reset_sweep:1 fault_leaf_pair:1 throughput_noslot:1 throughput_noslot_seven:1 \
+  throughput_noslot_leaf:1 throughput_slot_blocks:1 share_case_a:1 share_case_a_aligned:1 \
+  share_case_b:1 share_case_b_beat:1
 
 # Split the list between the two models
 ifeq ($(COVERAGE),1)

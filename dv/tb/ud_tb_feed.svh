@@ -25,6 +25,7 @@ class ud_tb_feed;
   int gap_pct = 0;
   int max_gap = 4;
   int wire_carry = 0;
+  int frame_overhead = FrameOverhead;
 
   bit busy;
   longint unsigned beats_sent;
@@ -114,7 +115,7 @@ class ud_tb_feed;
   function int spacing_beats(ud_tb_frame frame);
     int wire_bytes;
     int wire_beats;
-    wire_bytes = frame.payload.size() + FrameOverhead + wire_carry;
+    wire_bytes = frame.payload.size() + frame_overhead + wire_carry;
     wire_beats = wire_bytes / FeedBytes;
     wire_carry = wire_bytes % FeedBytes;
     return (wire_beats > frame.beats()) ? wire_beats - frame.beats() : 0;

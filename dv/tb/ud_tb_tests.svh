@@ -75,6 +75,14 @@ class ud_tb_tests;
       "throughput_straddle_eight": test_throughput_straddle_eight();
       "reset_sweep": test_reset_sweep();
       "fault_leaf_pair": test_fault_leaf_pair();
+      "throughput_noslot": test_throughput_noslot();
+      "throughput_noslot_seven": test_throughput_noslot_seven();
+      "throughput_noslot_leaf": test_throughput_noslot_leaf();
+      "throughput_slot_blocks": test_throughput_slot_blocks();
+      "share_case_a": test_share_case_a();
+      "share_case_a_aligned": test_share_case_a_aligned();
+      "share_case_b": test_share_case_b();
+      "share_case_b_beat": test_share_case_b_beat();
       default: env.log.error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1202,4 +1210,5 @@ class ud_tb_tests;
   `include "ud_tb_tests_bound.svh"
   `include "ud_tb_tests_reset.svh"
   `include "ud_tb_tests_faults.svh"
+  `include "ud_tb_tests_admission.svh"
 endclass
