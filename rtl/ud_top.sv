@@ -80,8 +80,8 @@ module ud_top
   ud_alloc_t       alloc           [NumTenants];
   ud_exit_req_t    exit_req        [NumBanks][NumSubBanks];
   ud_exit_rsp_t    exit_rsp        [NumBanks][NumSubBanks];
-  ud_score_req_t   score_req;
-  logic            score_ready;
+  ud_score_req_t   score_req       [NumTenants];
+  logic [NumTenants-1:0] score_ready;
   ud_sums_t        sums;
   ud_dec_t         decision;
   ud_release_t     release_ctx;

@@ -8,6 +8,5 @@ rtl/sched/ud_sched_queue.sv
 rtl/sched/ud_sched_context.sv
 rtl/sched/ud_sched_retire.sv
 rtl/sched/ud_sched_tenant.sv
-rtl/sched/ud_sched_admit.sv
 rtl/sched/ud_sched_bank.sv
 rtl/sched/ud_sched.sv

@@ -24,8 +24,8 @@ module ud_sched
     output ud_fvec_t                             opvec_o       [NumTenants][2],
     input  merge_t                               merge_i       [  NumBanks],
     output ud_alloc_t                            alloc_o       [NumTenants],
-    output score_req_t                           score_req_o,
-    input  logic                                 score_ready_i,
+    output score_req_t                           score_req_o   [NumTenants],
+    input  logic           [NumTenants-1:0]      score_ready_i,
     // A dropped record frees its context like a written one
     // verilator lint_off UNUSEDSIGNAL
     input  ud_release_t                          release_i,
@@ -68,6 +68,7 @@ module ud_sched
   logic [NumBanks-1:0] bank_grant;
   logic [NumBanks-1:0][TenantW-1:0] bank_tenant;
   logic [NumBanks-1:0] bank_prefix;
+  logic [NumBanks-1:0] bank_deficit;
   logic [NumTenants-1:0] queued;
   logic [NumBanks-1:0][NumTenants-1:0] bank_has_slot;
   logic [NumTenants-1:0] reserved;
@@ -79,6 +80,7 @@ module ud_sched
   logic [NumBanks-1:0] issued_port;
   logic [NumBanks-1:0][CtxW-1:0] merged_ctx;
   grant_t grant_q[NumBanks];
+  logic [NumBanks-1:0] grant_deficit_q;
 
   // Prefix passes and the full passes behind them
   pass_t [NumBanks-1:0] compare_q;
@@ -96,8 +98,8 @@ module ud_sched
 
   // Admission, faults and counters
   logic [NumTenants-1:0] score_valid;
+  logic [NumTenants-1:0] score_urgent;
   ud_tag_t score_tag[NumTenants];
-  logic [NumTenants-1:0][NumBanks-1:0][NumSlots-1:0] score_trees;
   logic [NumTenants-1:0] admit;
   logic [NumTenants-1:0] tenant_fault;
   logic [NumTenants-1:0][15:0] tenant_fault_addr;
@@ -161,6 +163,7 @@ module ud_sched
         .issued_i        (issued[t]),
         .issued_counts_i (issue_counts),
         .issued_ctx_i    (issued_ctx),
+        .issued_deficit_i(grant_deficit_q),
         .issued_port_i   (issued_port),
         .merged_i        (merged[t]),
         .merged_counts_i (merge_counts),
@@ -181,6 +184,7 @@ module ud_sched
         .alloc_o         (alloc_o[t]),
         .score_valid_o   (score_valid[t]),
         .score_tag_o     (score_tag[t]),
+        .score_urgent_o  (score_urgent[t]),
         .backlogged_o    (backlogged_o[t]),
         .queued_o        (queued[t]),
         .slot_busy_o     (slot_busy_o[t]),
@@ -206,34 +210,37 @@ module ud_sched
 
     // A host claim takes the bank for one cycle and holds its wheel
     ud_sched_bank u_bank (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .wheel_i       (wheel_i[b]),
-        .ready_i       (bank_ready),
-        .prefix_ready_i(bank_prefix_ready),
-        .backlogged_i  (backlogged_o),
-        .weight_i      (weight),
-        .hold_i        (host_claim_i[b]),
-        .grant_o       (bank_grant[b]),
-        .grant_tenant_o(bank_tenant[b]),
-        .grant_prefix_o(bank_prefix[b]),
-        .has_slot_o    (bank_has_slot[b])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .wheel_i        (wheel_i[b]),
+        .ready_i        (bank_ready),
+        .prefix_ready_i (bank_prefix_ready),
+        .backlogged_i   (backlogged_o),
+        .weight_i       (weight),
+        .hold_i         (host_claim_i[b]),
+        .grant_o        (bank_grant[b]),
+        .grant_tenant_o (bank_tenant[b]),
+        .grant_prefix_o (bank_prefix[b]),
+        .grant_deficit_o(bank_deficit[b]),
+        .has_slot_o     (bank_has_slot[b])
     );
 
     assign winner = bank_tenant[b];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        grant_q[b] <= '0;
+        grant_q[b]         <= '0;
+        grant_deficit_q[b] <= 1'b0;
       end else begin
-        grant_q[b]        <= '0;
-        grant_q[b].valid  <= bank_grant[b];
-        grant_q[b].tenant <= winner;
-        grant_q[b].ctx    <= issue_ctx[winner][b];
-        grant_q[b].port   <= issue_port[winner][b];
-        grant_q[b].slot   <= issue_slot[winner][b];
-        grant_q[b].row    <= head_row[winner][b];
-        grant_q[b].prefix <= bank_prefix[b];
+        grant_q[b]         <= '0;
+        grant_q[b].valid   <= bank_grant[b];
+        grant_q[b].tenant  <= winner;
+        grant_q[b].ctx     <= issue_ctx[winner][b];
+        grant_q[b].port    <= issue_port[winner][b];
+        grant_q[b].slot    <= issue_slot[winner][b];
+        grant_q[b].row     <= head_row[winner][b];
+        grant_q[b].prefix  <= bank_prefix[b];
+        grant_deficit_q[b] <= bank_deficit[b];
       end
     end
 
@@ -308,7 +315,7 @@ module ud_sched
     end
   end
 
-  // Scoring admission, with priority for tenants inside their share that own a wheel slot
+  // Find the tenants that own a wheel slot in some bank
   always_comb begin
     reserved = '0;
     for (int b = 0; b < NumBanks; b++) begin
@@ -316,25 +323,18 @@ module ud_sched
     end
   end
 
-  // Look up each tenant's tree set from its offered context's slot, ahead of the admission pick
-  for (genvar t = 0; t < NumTenants; t++) begin : g_score_trees
-    assign score_trees[t] = desc_i[t][score_tag[t].slot].trees;
-  end
+  // Offer every tenant's oldest finished context to scoring on its own request
+  for (genvar t = 0; t < NumTenants; t++) begin : g_score
+    always_comb begin
+      score_req_o[t]        = '0;
+      score_req_o[t].valid  = score_valid[t];
+      score_req_o[t].urgent = score_urgent[t];
+      score_req_o[t].tag    = score_tag[t];
+      score_req_o[t].trees  = desc_i[t][score_tag[t].slot].trees;
+    end
 
-  ud_sched_admit #(
-      .score_req_t(score_req_t)
-  ) u_admit (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .valid_i     (score_valid),
-      .tag_i       (score_tag),
-      .trees_i     (score_trees),
-      .queued_i    (queued),
-      .reserved_i  (reserved),
-      .ready_i     (score_ready_i),
-      .score_req_o (score_req_o),
-      .take_o      (admit)
-  );
+    assign admit[t] = score_valid[t] && score_ready_i[t];
+  end
 
   // Report one row fault a cycle, lowest tenant first
   always_comb begin
@@ -387,11 +387,11 @@ module ud_sched
 
   for (genvar t = 0; t < NumTenants; t++) begin : g_evt
     always_comb begin
-      evt_o[t]                = '0;
-      evt_o[t].subscribed     = subscribed[t];
-      evt_o[t].drop_fault     = drop_fault[t];
-      evt_o[t].row            = row_count_q[t];
-      evt_o[t].compares       = compare_count_q[t];
+      evt_o[t]            = '0;
+      evt_o[t].subscribed = subscribed[t];
+      evt_o[t].drop_fault = drop_fault[t];
+      evt_o[t].row        = row_count_q[t];
+      evt_o[t].compares   = compare_count_q[t];
     end
   end
 
@@ -462,10 +462,17 @@ module ud_sched
     return (mask & ~have) == '0;
   endfunction
 
-  a_score_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      score_req_o.valid |-> score_valid[score_req_o.tag.tenant])
-  else $error("ud_sched: score request without a finished context");
+  for (genvar t = 0; t < NumTenants; t++) begin : g_check_score
+    a_score_tenant :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        score_req_o[t].valid |-> score_req_o[t].tag.tenant == TenantW'(t))
+    else $error("ud_sched: score request %0d carries tenant %0d", t, score_req_o[t].tag.tenant);
+
+    a_urgent_share :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        score_req_o[t].valid && score_req_o[t].urgent |-> reserved[t] && !queued[t])
+    else $error("ud_sched: tenant %0d urgent without a wheel slot or with a queued entry", t);
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

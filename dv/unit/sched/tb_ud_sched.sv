@@ -26,8 +26,8 @@ module tb_ud_sched;
   ud_fvec_t                             opvec        [NumTenants] [2];
   ud_merge_t                            merge        [  NumBanks];
   ud_alloc_t                            alloc        [NumTenants];
-  ud_score_req_t                        score_req;
-  logic                                 score_ready;
+  ud_score_req_t                        score_req    [NumTenants];
+  logic           [NumTenants-1:0]      score_ready;
   ud_release_t                          release_ctx;
   logic           [NumTenants-1:0]      out_credit;
   logic           [NumTenants-1:0]      backlogged;
@@ -98,6 +98,7 @@ module tb_ud_sched;
   // Per tenant
   int ctx_seq[NumTenants][NumContexts];
   logic [NumBanks-1:0][NumSlots-1:0] ctx_trees[NumTenants][NumContexts];
+  bit ctx_borrowed[NumTenants][NumContexts];
   longint last_admitted[NumTenants];
   longint last_settle[NumTenants];
   int inflight[NumTenants];
@@ -127,6 +128,9 @@ module tb_ud_sched;
   int latency_checked;
   int latency_worst;
   int inflight_worst;
+  int urgent_admits;
+  int borrowed_admits;
+  int parallel_cycles;
 
   // Per tenant and bank
   int bank_seq[NumTenants][NumBanks];
@@ -353,6 +357,9 @@ module tb_ud_sched;
     latency_checked = 0;
     latency_worst = 0;
     inflight_worst = 0;
+    urgent_admits = 0;
+    borrowed_admits = 0;
+    parallel_cycles = 0;
     make_fields();
     region = NumRows / tc.tenants;
     for (int t = 0; t < NumTenants; t++) begin
@@ -383,8 +390,9 @@ module tb_ud_sched;
       release_due[t].delete();
       credit_due[t].delete();
       for (int k = 0; k < NumContexts; k++) begin
-        ctx_seq[t][k]   = -1;
-        ctx_trees[t][k] = '0;
+        ctx_seq[t][k]      = -1;
+        ctx_trees[t][k]    = '0;
+        ctx_borrowed[t][k] = 1'b0;
       end
       for (int b = 0; b < NumBanks; b++) begin
         bank_seq[t][b]  = -1;
@@ -554,7 +562,7 @@ module tb_ud_sched;
       end
     end
 
-    score_ready = rng.chance(tc.ready_pct);
+    for (int t = 0; t < NumTenants; t++) score_ready[t] = rng.chance(tc.ready_pct);
     for (int b = 0; b < NumBanks; b++) host_claim[b] = rng.chance(tc.claim_pct);
 
     row_wr = '0;
@@ -731,14 +739,35 @@ module tb_ud_sched;
     void'(retire_order[t].pop_front());
   endfunction
 
-  // Check a scoring admission, of a record or a token
-  function automatic void check_admit();
+  // Check a scoring offer. It is urgent only while the tenant owns wheel slots, its queue is
+  // empty and no row of the context went in another tenant's slot.
+  function automatic void check_offer(int t);
     ud_tag_t tag;
-    int t;
+    bit in_share;
+    tag = score_req[t].tag;
+    check(int'(tag.tenant) == t, $sformatf("request %0d carries tenant %0d", t, tag.tenant));
+    in_share = !queued[t] && owns_slot(t);
+    check(score_req[t].urgent == (in_share && !ctx_borrowed[t][tag.ctx]), $sformatf(
+          "tenant %0d ctx %0d: urgent %0d with queued %0d, slots %0d and a borrowed row %0d",
+          t,
+          tag.ctx,
+          score_req[t].urgent,
+          queued[t],
+          owns_slot(t),
+          ctx_borrowed[t][tag.ctx]
+          ));
+    if (score_ready[t]) begin
+      urgent_admits += int'(score_req[t].urgent);
+      borrowed_admits += int'(in_share && ctx_borrowed[t][tag.ctx]);
+    end
+  endfunction
+
+  // Check a scoring admission, of a record or a token
+  function automatic void check_admit(int t);
+    ud_tag_t tag;
     int k;
     msg_c m;
-    tag = score_req.tag;
-    t   = int'(tag.tenant);
+    tag = score_req[t].tag;
     k   = int'(tag.ctx);
     if (tag.seq >= msgs.size()) begin
       fail($sformatf("tenant %0d admitted unknown seq %0d", t, tag.seq));
@@ -765,8 +794,6 @@ module tb_ud_sched;
     check(
         tag.slot == m.slot[t] && int'(tag.frame_tag) == m.frame_tag && int'(tag.msg_no) == m.msg_no,
         $sformatf("tenant %0d seq %0d: wrong tag", t, tag.seq));
-    check(score_req.urgent == (!queued[t] && owns_slot(t)),
-          "urgent flag differs from the queue flag of a slot owner");
 
     // A token carries the first cause that applies to its message
     if (tag.token) begin
@@ -856,8 +883,16 @@ module tb_ud_sched;
 
   // Sample the outputs of this cycle
   function automatic void sample ();
+    int admits;
     for (int b = 0; b < NumBanks; b++) begin
       if (grant_d1[b].valid) check_grant(b, grant_d1[b]);
+
+      // Mark a context whose row went in a slot its tenant does not own
+      if (grant[b].valid && !(wheel[b][slot_d1[b]].valid
+          && wheel[b][slot_d1[b]].tenant == grant[b].tenant)) begin
+        ctx_borrowed[grant[b].tenant][grant[b].ctx] = 1'b1;
+      end
+
       // Check that a claim takes the whole cycle and moves the slots behind it
       check(!(grant[b].valid && claim_d1[b]), $sformatf("bank %0d granted in a claimed cycle", b));
       if (grant[b].valid && tc.wheel) begin
@@ -877,12 +912,24 @@ module tb_ud_sched;
     for (int t = 0; t < NumTenants; t++) begin
       if (alloc[t].valid) begin
         check(t < tc.tenants, $sformatf("idle tenant %0d allocated", t));
-        ctx_seq[t][alloc[t].ctx]   = -1;
-        ctx_trees[t][alloc[t].ctx] = alloc[t].trees;
+        ctx_seq[t][alloc[t].ctx]      = -1;
+        ctx_trees[t][alloc[t].ctx]    = alloc[t].trees;
+        ctx_borrowed[t][alloc[t].ctx] = 1'b0;
       end
     end
 
-    if (score_req.valid && score_ready) check_admit();
+    // Take any number of requests in one cycle
+    admits = 0;
+    for (int t = 0; t < NumTenants; t++) begin
+      if (score_req[t].valid) begin
+        check_offer(t);
+        if (score_ready[t]) begin
+          check_admit(t);
+          admits++;
+        end
+      end
+    end
+    if (admits >= 2) parallel_cycles++;
 
     if (fault.valid) begin
       faults_seen++;
@@ -1005,7 +1052,7 @@ module tb_ud_sched;
              tc.seed, tc.tenants, msgs.size(), beats.size());
     ing = '0;
     release_ctx = '0;
-    score_ready = 1'b0;
+    score_ready = '0;
     host_claim = '0;
     out_credit = '0;
     row_wr = '0;
@@ -1062,6 +1109,13 @@ module tb_ud_sched;
     if (tc.commit) $display("  %0d commits", commits_done);
     $display("  %0d beats with two starts, %0d with two ends, up to %0d records holding credit",
              dual_starts, dual_dones, inflight_worst);
+    $display("  %0d cycles with two or more admissions, %0d urgent, %0d not urgent for a borrowed row",
+             parallel_cycles, urgent_admits, borrowed_admits);
+    if (tc.parallel) check(parallel_cycles > 0, "no cycle with two admissions");
+    if (tc.borrow) begin
+      check(urgent_admits > 0 && borrowed_admits > 0,
+            "no urgent admission, or none held back by a borrowed row");
+    end
     if (tc.bubble) begin
       for (int b = 0; b < NumBanks; b++) begin
         $display("  bank %0d: %0d grants, %0d idle cycles with a ready row, %s", b, bank_grants[b],
@@ -1125,6 +1179,8 @@ module tb_ud_sched;
     c.no_overflow = 1'b0;
     c.latency = 1'b0;
     c.bubble = 1'b0;
+    c.parallel = 1'b0;
+    c.borrow = 1'b0;
     c.abort_at = 0;
     return c;
   endfunction
@@ -1192,6 +1248,8 @@ module tb_ud_sched;
     c.frames = 60;
     c.wheel = 1'b1;
     c.claim_pct = 3;
+    c.parallel = 1'b1;
+    c.borrow = 1'b1;
     list.push_back(c);
 
     c = base_cfg("overload", 106);

@@ -65,6 +65,8 @@ package ud_sched_tb_pkg;
     bit no_overflow;
     bit latency;
     bit bubble;
+    bit parallel;
+    bit borrow;
     int abort_at;
   } test_cfg_t;
 
