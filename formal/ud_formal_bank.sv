@@ -19,7 +19,6 @@ module ud_formal_bank
   logic                                    grant;
   logic      [   TenantW-1:0]              grant_tenant;
   logic                                    grant_prefix;
-  logic                                    grant_deficit;
   logic      [NumTenants-1:0]              has_slot;
 
   // Wheel seen from the ports
@@ -51,9 +50,8 @@ module ud_formal_bank
       .hold_i        (hold_i),
       .grant_o       (grant),
       .grant_tenant_o(grant_tenant),
-      .grant_prefix_o (grant_prefix),
-      .grant_deficit_o(grant_deficit),
-      .has_slot_o     (has_slot)
+      .grant_prefix_o(grant_prefix),
+      .has_slot_o    (has_slot)
   );
 
   // Follow the wheel from slot 0 after reset, standing still in claimed cycles
@@ -107,10 +105,6 @@ module ud_formal_bank
       // A tenant inside its share only in its own slots
       p_own_slot :
       assert (!grant || backlogged[grant_tenant] || (slot.valid && owner == grant_tenant));
-
-      // A grant is flagged deficit exactly when it is outside the tenant's own slot
-      p_deficit :
-      assert (!grant || grant_deficit == !(slot.valid && owner == grant_tenant));
 
       // A claimed cycle grants nothing and leaves every deficit as it was
       p_hold : assert (!hold_i || !grant);

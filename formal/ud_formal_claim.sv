@@ -64,9 +64,8 @@ module ud_formal_claim
       .hold_i        (host_claim),
       .grant_o       (grant),
       .grant_tenant_o(grant_tenant),
-      .grant_prefix_o (grant_prefix),
-      .grant_deficit_o(),
-      .has_slot_o     (has_slot)
+      .grant_prefix_o(grant_prefix),
+      .has_slot_o    (has_slot)
   );
 
   // Register the grant as the scheduler does, the winner's row and context being free

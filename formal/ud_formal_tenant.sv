@@ -23,7 +23,6 @@ module ud_formal_tenant
     input logic      [NumBanks-1:0]                             issued_i,
     input logic      [NumBanks-1:0]                             issued_counts_i,
     input logic      [NumBanks-1:0][   CtxW-1:0]                issued_ctx_i,
-    input logic      [NumBanks-1:0]                             issued_deficit_i,
     input logic      [NumBanks-1:0]                             issued_port_i,
     input logic      [NumBanks-1:0]                             merged_i,
     input logic      [NumBanks-1:0]                             merged_counts_i,
@@ -48,7 +47,6 @@ module ud_formal_tenant
   ud_alloc_t                                  alloc;
   logic                                       score_valid;
   ud_tag_t                                    score_tag;
-  logic                                       score_urgent;
 
   // Messages as the parser numbers them
   logic      [       SeqW-1:0]                next_seq_q;
@@ -63,7 +61,6 @@ module ud_formal_tenant
   logic      [NumContexts-1:0][   MsgNoW-1:0] msg_no_q;
   logic      [NumContexts-1:0]                slot_q;
   logic      [NumContexts-1:0]                busy_q;
-  logic      [NumContexts-1:0]                borrowed_q;
   ud_desc_t  [            1:0]                desc_q;
 
   // Watched message, followed from its start until it retires
@@ -114,7 +111,6 @@ module ud_formal_tenant
       .issued_i        (issued_i),
       .issued_counts_i (issued_counts_i),
       .issued_ctx_i    (issued_ctx_i),
-      .issued_deficit_i(issued_deficit_i),
       .issued_port_i   (issued_port_i),
       .merged_i        (merged_i),
       .merged_counts_i (merged_counts_i),
@@ -135,7 +131,6 @@ module ud_formal_tenant
       .alloc_o         (alloc),
       .score_valid_o   (score_valid),
       .score_tag_o     (score_tag),
-      .score_urgent_o  (score_urgent),
       .backlogged_o    (),
       .queued_o        (),
       .slot_busy_o     (),
@@ -239,21 +234,6 @@ module ud_formal_tenant
     desc_q      <= desc_i;
   end
 
-  // Mark the contexts with a row granted by deficit round robin since their bind
-  always_ff @(posedge clk_i) begin
-    for (int k = 0; k < NumContexts; k++) begin
-      if (!rst_n || (alloc.valid && alloc.ctx == CtxW'(k))) begin
-        borrowed_q[k] <= 1'b0;
-      end else begin
-        for (int b = 0; b < NumBanks; b++) begin
-          if (issued_i[b] && issued_deficit_i[b] && issued_ctx_i[b] == CtxW'(k)) begin
-            borrowed_q[k] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
   always_comb begin
     if (rst_n) begin
       // A field that ends absent never landed
@@ -301,12 +281,6 @@ module ud_formal_tenant
         assert (!u_dut.busy[k] || u_dut.complete[k]
             == ((desc_i[u_dut.slot[k]].feature_mask & ~u_dut.vec[k].landed) == '0));
       end
-
-      // An offer is urgent only inside the share, with no row of its context borrowed
-      p_borrowed : assert (u_dut.borrowed == borrowed_q);
-      p_urgent :
-      assert (!score_valid
-          || score_urgent == (reserved_i && !u_dut.q_any && !borrowed_q[score_tag.ctx]));
 
       // A busy context keeps its message
       for (int k = 0; k < NumContexts; k++) begin

@@ -13,7 +13,6 @@ module ud_sched_bank_sva
     input logic                            grant_o,
     input logic           [   TenantW-1:0] grant_tenant_o,
     input logic                            grant_prefix_o,
-    input logic                            grant_deficit_o,
     input logic           [NumTenants-1:0] has_slot_o
 );
 
@@ -81,14 +80,6 @@ module ud_sched_bank_sva
         "ud_sched_bank_sva: tenant %0d inside its share granted outside its slots", grant_tenant_o
     );
 
-  a_deficit_other_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_o |-> grant_deficit_o == !(slot.valid && (slot.tenant == grant_tenant_o)))
-  else
-    $error(
-        "ud_sched_bank_sva: deficit flag of tenant %0d wrong in slot %0d", grant_tenant_o, position_q
-    );
-
   a_claim_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !grant_o)
   else $error("ud_sched_bank_sva: grant in a claimed cycle");
@@ -110,7 +101,6 @@ bind ud_sched_bank ud_sched_bank_sva u_sched_bank_sva (
     .hold_i        (hold_i),
     .grant_o       (grant_o),
     .grant_tenant_o(grant_tenant_o),
-    .grant_prefix_o (grant_prefix_o),
-    .grant_deficit_o(grant_deficit_o),
-    .has_slot_o     (has_slot_o)
+    .grant_prefix_o(grant_prefix_o),
+    .has_slot_o    (has_slot_o)
 );

@@ -68,7 +68,6 @@ module ud_sched
   logic [NumBanks-1:0] bank_grant;
   logic [NumBanks-1:0][TenantW-1:0] bank_tenant;
   logic [NumBanks-1:0] bank_prefix;
-  logic [NumBanks-1:0] bank_deficit;
   logic [NumTenants-1:0] queued;
   logic [NumBanks-1:0][NumTenants-1:0] bank_has_slot;
   logic [NumTenants-1:0] reserved;
@@ -80,7 +79,6 @@ module ud_sched
   logic [NumBanks-1:0] issued_port;
   logic [NumBanks-1:0][CtxW-1:0] merged_ctx;
   grant_t grant_q[NumBanks];
-  logic [NumBanks-1:0] grant_deficit_q;
 
   // Prefix passes and the full passes behind them
   pass_t [NumBanks-1:0] compare_q;
@@ -98,7 +96,6 @@ module ud_sched
 
   // Admission, faults and counters
   logic [NumTenants-1:0] score_valid;
-  logic [NumTenants-1:0] score_urgent;
   ud_tag_t score_tag[NumTenants];
   logic [NumTenants-1:0] admit;
   logic [NumTenants-1:0] tenant_fault;
@@ -163,7 +160,6 @@ module ud_sched
         .issued_i        (issued[t]),
         .issued_counts_i (issue_counts),
         .issued_ctx_i    (issued_ctx),
-        .issued_deficit_i(grant_deficit_q),
         .issued_port_i   (issued_port),
         .merged_i        (merged[t]),
         .merged_counts_i (merge_counts),
@@ -184,7 +180,6 @@ module ud_sched
         .alloc_o         (alloc_o[t]),
         .score_valid_o   (score_valid[t]),
         .score_tag_o     (score_tag[t]),
-        .score_urgent_o  (score_urgent[t]),
         .backlogged_o    (backlogged_o[t]),
         .queued_o        (queued[t]),
         .slot_busy_o     (slot_busy_o[t]),
@@ -210,37 +205,34 @@ module ud_sched
 
     // A host claim takes the bank for one cycle and holds its wheel
     ud_sched_bank u_bank (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .wheel_i        (wheel_i[b]),
-        .ready_i        (bank_ready),
-        .prefix_ready_i (bank_prefix_ready),
-        .backlogged_i   (backlogged_o),
-        .weight_i       (weight),
-        .hold_i         (host_claim_i[b]),
-        .grant_o        (bank_grant[b]),
-        .grant_tenant_o (bank_tenant[b]),
-        .grant_prefix_o (bank_prefix[b]),
-        .grant_deficit_o(bank_deficit[b]),
-        .has_slot_o     (bank_has_slot[b])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .wheel_i       (wheel_i[b]),
+        .ready_i       (bank_ready),
+        .prefix_ready_i(bank_prefix_ready),
+        .backlogged_i  (backlogged_o),
+        .weight_i      (weight),
+        .hold_i        (host_claim_i[b]),
+        .grant_o       (bank_grant[b]),
+        .grant_tenant_o(bank_tenant[b]),
+        .grant_prefix_o(bank_prefix[b]),
+        .has_slot_o    (bank_has_slot[b])
     );
 
     assign winner = bank_tenant[b];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        grant_q[b]         <= '0;
-        grant_deficit_q[b] <= 1'b0;
+        grant_q[b] <= '0;
       end else begin
-        grant_q[b]         <= '0;
-        grant_q[b].valid   <= bank_grant[b];
-        grant_q[b].tenant  <= winner;
-        grant_q[b].ctx     <= issue_ctx[winner][b];
-        grant_q[b].port    <= issue_port[winner][b];
-        grant_q[b].slot    <= issue_slot[winner][b];
-        grant_q[b].row     <= head_row[winner][b];
-        grant_q[b].prefix  <= bank_prefix[b];
-        grant_deficit_q[b] <= bank_deficit[b];
+        grant_q[b]        <= '0;
+        grant_q[b].valid  <= bank_grant[b];
+        grant_q[b].tenant <= winner;
+        grant_q[b].ctx    <= issue_ctx[winner][b];
+        grant_q[b].port   <= issue_port[winner][b];
+        grant_q[b].slot   <= issue_slot[winner][b];
+        grant_q[b].row    <= head_row[winner][b];
+        grant_q[b].prefix <= bank_prefix[b];
       end
     end
 
@@ -323,12 +315,14 @@ module ud_sched
     end
   end
 
-  // Offer every tenant's oldest finished context to scoring on its own request
+  // Offer every tenant's oldest finished context to scoring on its own request. It is urgent while
+  // the tenant owns wheel slots and its queue is empty, because a tenant without slots has no
+  // latency to protect.
   for (genvar t = 0; t < NumTenants; t++) begin : g_score
     always_comb begin
       score_req_o[t]        = '0;
       score_req_o[t].valid  = score_valid[t];
-      score_req_o[t].urgent = score_urgent[t];
+      score_req_o[t].urgent = reserved[t] && !queued[t];
       score_req_o[t].tag    = score_tag[t];
       score_req_o[t].trees  = desc_i[t][score_tag[t].slot].trees;
     end
@@ -467,11 +461,6 @@ module ud_sched
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         score_req_o[t].valid |-> score_req_o[t].tag.tenant == TenantW'(t))
     else $error("ud_sched: score request %0d carries tenant %0d", t, score_req_o[t].tag.tenant);
-
-    a_urgent_share :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        score_req_o[t].valid && score_req_o[t].urgent |-> reserved[t] && !queued[t])
-    else $error("ud_sched: tenant %0d urgent without a wheel slot or with a queued entry", t);
   end
   // verilator lint_on SYNCASYNCNET
 `endif

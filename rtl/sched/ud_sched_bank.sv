@@ -14,7 +14,6 @@ module ud_sched_bank
     output logic                                         grant_o,
     output logic           [   TenantW-1:0]              grant_tenant_o,
     output logic                                         grant_prefix_o,
-    output logic                                         grant_deficit_o,
     output logic           [NumTenants-1:0]              has_slot_o
 );
 
@@ -129,7 +128,6 @@ module ud_sched_bank
 
   assign grant_o = kind != GrantNone;
   assign grant_prefix_o = kind == GrantPrefix;
-  assign grant_deficit_o = kind == GrantDeficit;
   assign has_slot_o = has_slot_q;
 
   // Advance the wheel and track which tenants own slots. The wheel stands still in a claimed
@@ -218,11 +216,6 @@ module ud_sched_bank
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !hold_i && ((full_cand | prefix_cand | deficit_ready) != '0) |-> grant_o)
   else $error("ud_sched_bank: eligible row left idle");
-
-  a_deficit_not_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_o |-> grant_deficit_o == !owner[grant_tenant_o])
-  else $error("ud_sched_bank: deficit flag of tenant %0d differs from its slot", grant_tenant_o);
 
   a_one_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(owner))

@@ -28,7 +28,6 @@ module ud_sched_context
     input  logic           [   NumBanks-1:0]                  issued_i,
     input  logic           [   NumBanks-1:0]                  issued_counts_i,
     input  logic           [   NumBanks-1:0][       CtxW-1:0] issued_ctx_i,
-    input  logic           [   NumBanks-1:0]                  issued_deficit_i,
     input  logic           [   NumBanks-1:0]                  merged_i,
     input  logic           [   NumBanks-1:0]                  merged_counts_i,
     input  logic           [   NumBanks-1:0][       CtxW-1:0] merged_ctx_i,
@@ -47,7 +46,6 @@ module ud_sched_context
     output logic           [NumContexts-1:0]                  complete_o,
     output logic           [NumContexts-1:0]                  settled_o,
     output logic           [NumContexts-1:0]                  decided_o,
-    output logic           [NumContexts-1:0]                  borrowed_o,
     output logic           [NumContexts-1:0][NumContexts-1:0] older_o,
     output ud_drop_cause_e                                    cause_o         [NumContexts],
     output logic           [NumContexts-1:0][       SeqW-1:0] seq_o,
@@ -69,7 +67,6 @@ module ud_sched_context
   ctx_mask_t void_q, void_d;
   ctx_mask_t slot_q, slot_d;
   ctx_mask_t complete_q, complete_d;
-  ctx_mask_t borrowed_q, borrowed_d;
   ud_drop_cause_e cause_q[NumContexts], cause_d[NumContexts];
   logic [NumContexts-1:0][SeqW-1:0] seq_q, seq_d;
   logic [NumContexts-1:0][FrameTagW-1:0] frame_tag_q, frame_tag_d;
@@ -91,7 +88,6 @@ module ud_sched_context
   logic [NumContexts-1:0][NumBanks-1:0] decide_issue_hit;
   logic [NumContexts-1:0][NumBanks-1:0] decide_merge_hit;
   ctx_mask_t issuing_now;
-  ctx_mask_t borrowing_now;
   logic bad_frame;
   logic [1:0] lane_done;
 
@@ -124,11 +120,6 @@ module ud_sched_context
   for (genvar k = 0; k < NumContexts; k++) begin : g_settled
     assign issuing_now[k] = |issue_hit[k];
     assign settled_o[k]   = (outstanding_q[k] == '0) && !issuing_now[k];
-  end
-
-  // Mark contexts with a row granted by deficit round robin
-  for (genvar k = 0; k < NumContexts; k++) begin : g_borrowed
-    assign borrowing_now[k] = |(issue_hit[k] & issued_deficit_i);
   end
 
   // Count only the passes that decide a row. A full pass behind a resolved prefix pass of its row
@@ -164,7 +155,6 @@ module ud_sched_context
     outstanding_d = outstanding_q;
     deciding_d    = deciding_q;
     older_d       = older_q;
-    borrowed_d    = borrowed_q | borrowing_now;
 
     for (int k = 0; k < NumContexts; k++) begin
       // Bind a new message, marked if it was dropped in the queue
@@ -182,7 +172,6 @@ module ud_sched_context
         frame_tag_d[k]  = bind_frame_tag_i;
         msg_no_d[k]     = bind_msg_no_i;
         gap_d[k]        = bind_gap_i;
-        borrowed_d[k]   = 1'b0;
         for (int j = 0; j < NumContexts; j++) begin
           older_d[k][j] = 1'b0;
           older_d[j][k] = j != k;
@@ -253,7 +242,6 @@ module ud_sched_context
       outstanding_q <= '0;
       deciding_q    <= '0;
       older_q       <= '0;
-      borrowed_q    <= '0;
     end else begin
       busy_q        <= busy_d;
       arrived_q     <= arrived_d;
@@ -267,7 +255,6 @@ module ud_sched_context
       outstanding_q <= outstanding_d;
       deciding_q    <= deciding_d;
       older_q       <= older_d;
-      borrowed_q    <= borrowed_d;
     end
   end
 
@@ -325,7 +312,6 @@ module ud_sched_context
   assign slot_o       = slot_q;
   assign complete_o   = complete_q;
   assign older_o      = older_q;
-  assign borrowed_o   = borrowed_q;
   assign cause_o      = cause_q;
   assign seq_o        = seq_q;
   assign frame_tag_o  = frame_tag_q;

@@ -24,7 +24,6 @@ module ud_sched_tenant
     input  logic      [NumBanks-1:0]                             issued_i,
     input  logic      [NumBanks-1:0]                             issued_counts_i,
     input  logic      [NumBanks-1:0][   CtxW-1:0]                issued_ctx_i,
-    input  logic      [NumBanks-1:0]                             issued_deficit_i,
     input  logic      [NumBanks-1:0]                             issued_port_i,
     input  logic      [NumBanks-1:0]                             merged_i,
     input  logic      [NumBanks-1:0]                             merged_counts_i,
@@ -45,7 +44,6 @@ module ud_sched_tenant
     output ud_alloc_t                                            alloc_o,
     output logic                                                 score_valid_o,
     output ud_tag_t                                              score_tag_o,
-    output logic                                                 score_urgent_o,
     output logic                                                 backlogged_o,
     output logic                                                 queued_o,
     output logic      [         1:0]                             slot_busy_o,
@@ -73,7 +71,6 @@ module ud_sched_tenant
   ctx_mask_t complete;
   ctx_mask_t settled;
   ctx_mask_t decided;
-  ctx_mask_t borrowed;
   logic [NumContexts-1:0][NumContexts-1:0] older;
   ud_drop_cause_e cause[NumContexts];
   logic [NumContexts-1:0][SeqW-1:0] seq;
@@ -276,7 +273,6 @@ module ud_sched_tenant
       .issued_i        (issued_i),
       .issued_counts_i (issued_counts_i),
       .issued_ctx_i    (issued_ctx_i),
-      .issued_deficit_i(issued_deficit_i),
       .merged_i        (merged_i),
       .merged_counts_i (merged_counts_i),
       .merged_ctx_i    (merged_ctx_i),
@@ -295,7 +291,6 @@ module ud_sched_tenant
       .complete_o      (complete),
       .settled_o       (settled),
       .decided_o       (decided),
-      .borrowed_o      (borrowed),
       .older_o         (older),
       .cause_o         (cause),
       .seq_o           (seq),
@@ -408,12 +403,6 @@ module ud_sched_tenant
       .hold_o       (hold),
       .credit_full_o(credit_full)
   );
-
-  // Mark an offer urgent only when the tenant owns wheel slots, its queue is empty and every row
-  // of the context was granted in the tenant's own slots. Every bank's wheel gives a tenant the
-  // same slots, so such contexts of different tenants finish in different cycles and never meet
-  // at the one-a-cycle stages behind the banks.
-  assign score_urgent_o = reserved_i && !q_any && ((score_sel & borrowed) == '0);
 
   // Tenant status
   assign backlogged_o   = q_live || ($countones(busy & arrived & ~issue_done & ~dropped) >= 2);

@@ -98,7 +98,6 @@ module tb_ud_sched;
   // Per tenant
   int ctx_seq[NumTenants][NumContexts];
   logic [NumBanks-1:0][NumSlots-1:0] ctx_trees[NumTenants][NumContexts];
-  bit ctx_borrowed[NumTenants][NumContexts];
   longint last_admitted[NumTenants];
   longint last_settle[NumTenants];
   int inflight[NumTenants];
@@ -129,7 +128,6 @@ module tb_ud_sched;
   int latency_worst;
   int inflight_worst;
   int urgent_admits;
-  int borrowed_admits;
   int parallel_cycles;
 
   // Per tenant and bank
@@ -358,7 +356,6 @@ module tb_ud_sched;
     latency_worst = 0;
     inflight_worst = 0;
     urgent_admits = 0;
-    borrowed_admits = 0;
     parallel_cycles = 0;
     make_fields();
     region = NumRows / tc.tenants;
@@ -390,9 +387,8 @@ module tb_ud_sched;
       release_due[t].delete();
       credit_due[t].delete();
       for (int k = 0; k < NumContexts; k++) begin
-        ctx_seq[t][k]      = -1;
-        ctx_trees[t][k]    = '0;
-        ctx_borrowed[t][k] = 1'b0;
+        ctx_seq[t][k]   = -1;
+        ctx_trees[t][k] = '0;
       end
       for (int b = 0; b < NumBanks; b++) begin
         bank_seq[t][b]  = -1;
@@ -739,27 +735,20 @@ module tb_ud_sched;
     void'(retire_order[t].pop_front());
   endfunction
 
-  // Check a scoring offer. It is urgent only while the tenant owns wheel slots, its queue is
-  // empty and no row of the context went in another tenant's slot.
+  // Check a scoring offer, urgent only while the tenant owns wheel slots and its queue is empty
   function automatic void check_offer(int t);
-    ud_tag_t tag;
-    bit in_share;
-    tag = score_req[t].tag;
-    check(int'(tag.tenant) == t, $sformatf("request %0d carries tenant %0d", t, tag.tenant));
-    in_share = !queued[t] && owns_slot(t);
-    check(score_req[t].urgent == (in_share && !ctx_borrowed[t][tag.ctx]), $sformatf(
-          "tenant %0d ctx %0d: urgent %0d with queued %0d, slots %0d and a borrowed row %0d",
+    bit slots;
+    slots = owns_slot(t);
+    check(int'(score_req[t].tag.tenant) == t, $sformatf(
+          "request %0d carries tenant %0d", t, score_req[t].tag.tenant));
+    check(score_req[t].urgent == (!queued[t] && slots), $sformatf(
+          "tenant %0d: urgent %0d with queued %0d and slots %0d",
           t,
-          tag.ctx,
           score_req[t].urgent,
           queued[t],
-          owns_slot(t),
-          ctx_borrowed[t][tag.ctx]
+          slots
           ));
-    if (score_ready[t]) begin
-      urgent_admits += int'(score_req[t].urgent);
-      borrowed_admits += int'(in_share && ctx_borrowed[t][tag.ctx]);
-    end
+    if (score_ready[t]) urgent_admits += int'(score_req[t].urgent);
   endfunction
 
   // Check a scoring admission, of a record or a token
@@ -886,13 +875,6 @@ module tb_ud_sched;
     int admits;
     for (int b = 0; b < NumBanks; b++) begin
       if (grant_d1[b].valid) check_grant(b, grant_d1[b]);
-
-      // Mark a context whose row went in a slot its tenant does not own
-      if (grant[b].valid && !(wheel[b][slot_d1[b]].valid
-          && wheel[b][slot_d1[b]].tenant == grant[b].tenant)) begin
-        ctx_borrowed[grant[b].tenant][grant[b].ctx] = 1'b1;
-      end
-
       // Check that a claim takes the whole cycle and moves the slots behind it
       check(!(grant[b].valid && claim_d1[b]), $sformatf("bank %0d granted in a claimed cycle", b));
       if (grant[b].valid && tc.wheel) begin
@@ -912,9 +894,8 @@ module tb_ud_sched;
     for (int t = 0; t < NumTenants; t++) begin
       if (alloc[t].valid) begin
         check(t < tc.tenants, $sformatf("idle tenant %0d allocated", t));
-        ctx_seq[t][alloc[t].ctx]      = -1;
-        ctx_trees[t][alloc[t].ctx]    = alloc[t].trees;
-        ctx_borrowed[t][alloc[t].ctx] = 1'b0;
+        ctx_seq[t][alloc[t].ctx]   = -1;
+        ctx_trees[t][alloc[t].ctx] = alloc[t].trees;
       end
     end
 
@@ -1109,12 +1090,11 @@ module tb_ud_sched;
     if (tc.commit) $display("  %0d commits", commits_done);
     $display("  %0d beats with two starts, %0d with two ends, up to %0d records holding credit",
              dual_starts, dual_dones, inflight_worst);
-    $display("  %0d cycles with two or more admissions, %0d urgent, %0d not urgent for a borrowed row",
-             parallel_cycles, urgent_admits, borrowed_admits);
-    if (tc.parallel) check(parallel_cycles > 0, "no cycle with two admissions");
-    if (tc.borrow) begin
-      check(urgent_admits > 0 && borrowed_admits > 0,
-            "no urgent admission, or none held back by a borrowed row");
+    $display("  %0d cycles with two or more admissions, %0d urgent admissions", parallel_cycles,
+             urgent_admits);
+    if (tc.parallel) begin
+      check(parallel_cycles > 0, "no cycle with two admissions");
+      check(urgent_admits > 0, "no urgent admission");
     end
     if (tc.bubble) begin
       for (int b = 0; b < NumBanks; b++) begin
@@ -1180,7 +1160,6 @@ module tb_ud_sched;
     c.latency = 1'b0;
     c.bubble = 1'b0;
     c.parallel = 1'b0;
-    c.borrow = 1'b0;
     c.abort_at = 0;
     return c;
   endfunction
@@ -1249,7 +1228,6 @@ module tb_ud_sched;
     c.wheel = 1'b1;
     c.claim_pct = 3;
     c.parallel = 1'b1;
-    c.borrow = 1'b1;
     list.push_back(c);
 
     c = base_cfg("overload", 106);

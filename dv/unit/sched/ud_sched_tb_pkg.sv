@@ -66,7 +66,6 @@ package ud_sched_tb_pkg;
     bit latency;
     bit bubble;
     bit parallel;
-    bit borrow;
     int abort_at;
   } test_cfg_t;
 
