@@ -24,8 +24,8 @@ module ud_sched
     output ud_fvec_t                             opvec_o       [NumTenants][2],
     input  merge_t                               merge_i       [  NumBanks],
     output ud_alloc_t                            alloc_o       [NumTenants],
-    output score_req_t                           score_req_o,
-    input  logic                                 score_ready_i,
+    output score_req_t                           score_req_o   [NumTenants],
+    input  logic           [NumTenants-1:0]      score_ready_i,
     // A dropped record frees its context like a written one
     // verilator lint_off UNUSEDSIGNAL
     input  ud_release_t                          release_i,
@@ -97,7 +97,6 @@ module ud_sched
   // Admission, faults and counters
   logic [NumTenants-1:0] score_valid;
   ud_tag_t score_tag[NumTenants];
-  logic [NumTenants-1:0][NumBanks-1:0][NumSlots-1:0] score_trees;
   logic [NumTenants-1:0] admit;
   logic [NumTenants-1:0] tenant_fault;
   logic [NumTenants-1:0][15:0] tenant_fault_addr;
@@ -308,7 +307,7 @@ module ud_sched
     end
   end
 
-  // Scoring admission, with priority for tenants inside their share that own a wheel slot
+  // Find the tenants that own a wheel slot in some bank
   always_comb begin
     reserved = '0;
     for (int b = 0; b < NumBanks; b++) begin
@@ -316,25 +315,20 @@ module ud_sched
     end
   end
 
-  // Look up each tenant's tree set from its offered context's slot, ahead of the admission pick
-  for (genvar t = 0; t < NumTenants; t++) begin : g_score_trees
-    assign score_trees[t] = desc_i[t][score_tag[t].slot].trees;
-  end
+  // Offer every tenant's oldest finished context to scoring on its own request. It is urgent while
+  // the tenant owns wheel slots and its queue is empty, because a tenant without slots has no
+  // latency to protect.
+  for (genvar t = 0; t < NumTenants; t++) begin : g_score
+    always_comb begin
+      score_req_o[t]        = '0;
+      score_req_o[t].valid  = score_valid[t];
+      score_req_o[t].urgent = reserved[t] && !queued[t];
+      score_req_o[t].tag    = score_tag[t];
+      score_req_o[t].trees  = desc_i[t][score_tag[t].slot].trees;
+    end
 
-  ud_sched_admit #(
-      .score_req_t(score_req_t)
-  ) u_admit (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .valid_i     (score_valid),
-      .tag_i       (score_tag),
-      .trees_i     (score_trees),
-      .queued_i    (queued),
-      .reserved_i  (reserved),
-      .ready_i     (score_ready_i),
-      .score_req_o (score_req_o),
-      .take_o      (admit)
-  );
+    assign admit[t] = score_valid[t] && score_ready_i[t];
+  end
 
   // Report one row fault a cycle, lowest tenant first
   always_comb begin
@@ -387,11 +381,11 @@ module ud_sched
 
   for (genvar t = 0; t < NumTenants; t++) begin : g_evt
     always_comb begin
-      evt_o[t]                = '0;
-      evt_o[t].subscribed     = subscribed[t];
-      evt_o[t].drop_fault     = drop_fault[t];
-      evt_o[t].row            = row_count_q[t];
-      evt_o[t].compares       = compare_count_q[t];
+      evt_o[t]            = '0;
+      evt_o[t].subscribed = subscribed[t];
+      evt_o[t].drop_fault = drop_fault[t];
+      evt_o[t].row        = row_count_q[t];
+      evt_o[t].compares   = compare_count_q[t];
     end
   end
 
@@ -462,10 +456,12 @@ module ud_sched
     return (mask & ~have) == '0;
   endfunction
 
-  a_score_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      score_req_o.valid |-> score_valid[score_req_o.tag.tenant])
-  else $error("ud_sched: score request without a finished context");
+  for (genvar t = 0; t < NumTenants; t++) begin : g_check_score
+    a_score_tenant :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        score_req_o[t].valid |-> score_req_o[t].tag.tenant == TenantW'(t))
+    else $error("ud_sched: score request %0d carries tenant %0d", t, score_req_o[t].tag.tenant);
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -26,8 +26,8 @@ module tb_ud_sched;
   ud_fvec_t                             opvec        [NumTenants] [2];
   ud_merge_t                            merge        [  NumBanks];
   ud_alloc_t                            alloc        [NumTenants];
-  ud_score_req_t                        score_req;
-  logic                                 score_ready;
+  ud_score_req_t                        score_req    [NumTenants];
+  logic           [NumTenants-1:0]      score_ready;
   ud_release_t                          release_ctx;
   logic           [NumTenants-1:0]      out_credit;
   logic           [NumTenants-1:0]      backlogged;
@@ -127,6 +127,8 @@ module tb_ud_sched;
   int latency_checked;
   int latency_worst;
   int inflight_worst;
+  int urgent_admits;
+  int parallel_cycles;
 
   // Per tenant and bank
   int bank_seq[NumTenants][NumBanks];
@@ -353,6 +355,8 @@ module tb_ud_sched;
     latency_checked = 0;
     latency_worst = 0;
     inflight_worst = 0;
+    urgent_admits = 0;
+    parallel_cycles = 0;
     make_fields();
     region = NumRows / tc.tenants;
     for (int t = 0; t < NumTenants; t++) begin
@@ -554,7 +558,7 @@ module tb_ud_sched;
       end
     end
 
-    score_ready = rng.chance(tc.ready_pct);
+    for (int t = 0; t < NumTenants; t++) score_ready[t] = rng.chance(tc.ready_pct);
     for (int b = 0; b < NumBanks; b++) host_claim[b] = rng.chance(tc.claim_pct);
 
     row_wr = '0;
@@ -731,14 +735,28 @@ module tb_ud_sched;
     void'(retire_order[t].pop_front());
   endfunction
 
+  // Check a scoring offer, urgent only while the tenant owns wheel slots and its queue is empty
+  function automatic void check_offer(int t);
+    bit slots;
+    slots = owns_slot(t);
+    check(int'(score_req[t].tag.tenant) == t, $sformatf(
+          "request %0d carries tenant %0d", t, score_req[t].tag.tenant));
+    check(score_req[t].urgent == (!queued[t] && slots), $sformatf(
+          "tenant %0d: urgent %0d with queued %0d and slots %0d",
+          t,
+          score_req[t].urgent,
+          queued[t],
+          slots
+          ));
+    if (score_ready[t]) urgent_admits += int'(score_req[t].urgent);
+  endfunction
+
   // Check a scoring admission, of a record or a token
-  function automatic void check_admit();
+  function automatic void check_admit(int t);
     ud_tag_t tag;
-    int t;
     int k;
     msg_c m;
-    tag = score_req.tag;
-    t   = int'(tag.tenant);
+    tag = score_req[t].tag;
     k   = int'(tag.ctx);
     if (tag.seq >= msgs.size()) begin
       fail($sformatf("tenant %0d admitted unknown seq %0d", t, tag.seq));
@@ -765,8 +783,6 @@ module tb_ud_sched;
     check(
         tag.slot == m.slot[t] && int'(tag.frame_tag) == m.frame_tag && int'(tag.msg_no) == m.msg_no,
         $sformatf("tenant %0d seq %0d: wrong tag", t, tag.seq));
-    check(score_req.urgent == (!queued[t] && owns_slot(t)),
-          "urgent flag differs from the queue flag of a slot owner");
 
     // A token carries the first cause that applies to its message
     if (tag.token) begin
@@ -856,6 +872,7 @@ module tb_ud_sched;
 
   // Sample the outputs of this cycle
   function automatic void sample ();
+    int admits;
     for (int b = 0; b < NumBanks; b++) begin
       if (grant_d1[b].valid) check_grant(b, grant_d1[b]);
       // Check that a claim takes the whole cycle and moves the slots behind it
@@ -882,7 +899,18 @@ module tb_ud_sched;
       end
     end
 
-    if (score_req.valid && score_ready) check_admit();
+    // Take any number of requests in one cycle
+    admits = 0;
+    for (int t = 0; t < NumTenants; t++) begin
+      if (score_req[t].valid) begin
+        check_offer(t);
+        if (score_ready[t]) begin
+          check_admit(t);
+          admits++;
+        end
+      end
+    end
+    if (admits >= 2) parallel_cycles++;
 
     if (fault.valid) begin
       faults_seen++;
@@ -1005,7 +1033,7 @@ module tb_ud_sched;
              tc.seed, tc.tenants, msgs.size(), beats.size());
     ing = '0;
     release_ctx = '0;
-    score_ready = 1'b0;
+    score_ready = '0;
     host_claim = '0;
     out_credit = '0;
     row_wr = '0;
@@ -1062,6 +1090,12 @@ module tb_ud_sched;
     if (tc.commit) $display("  %0d commits", commits_done);
     $display("  %0d beats with two starts, %0d with two ends, up to %0d records holding credit",
              dual_starts, dual_dones, inflight_worst);
+    $display("  %0d cycles with two or more admissions, %0d urgent admissions", parallel_cycles,
+             urgent_admits);
+    if (tc.parallel) begin
+      check(parallel_cycles > 0, "no cycle with two admissions");
+      check(urgent_admits > 0, "no urgent admission");
+    end
     if (tc.bubble) begin
       for (int b = 0; b < NumBanks; b++) begin
         $display("  bank %0d: %0d grants, %0d idle cycles with a ready row, %s", b, bank_grants[b],
@@ -1125,6 +1159,7 @@ module tb_ud_sched;
     c.no_overflow = 1'b0;
     c.latency = 1'b0;
     c.bubble = 1'b0;
+    c.parallel = 1'b0;
     c.abort_at = 0;
     return c;
   endfunction
@@ -1192,6 +1227,7 @@ module tb_ud_sched;
     c.frames = 60;
     c.wheel = 1'b1;
     c.claim_pct = 3;
+    c.parallel = 1'b1;
     list.push_back(c);
 
     c = base_cfg("overload", 106);

@@ -65,6 +65,7 @@ package ud_sched_tb_pkg;
     bit no_overflow;
     bit latency;
     bit bubble;
+    bit parallel;
     int abort_at;
   } test_cfg_t;
 
