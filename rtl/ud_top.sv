@@ -225,7 +225,6 @@ module ud_top
       .dec_i       (decision),
       .frame_i     (ing.frame),
       .tenant_cfg_i(tenant_cfg),
-      .queued_i    (queued),
       .release_o   (release_ctx),
       .out_credit_o(out_credit),
       .evt_o       (egress_evt),
