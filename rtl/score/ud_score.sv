@@ -6,29 +6,30 @@ module ud_score
     parameter type score_req_t = ud_score_req_t,
     parameter type sums_t      = ud_sums_t
 ) (
-    input  logic           clk_i,
-    input  logic           rst_ni,
-    input  score_req_t     score_req_i,
-    output logic           score_ready_o,
-    // Only the leaf range of a partition and the outputs and base scores of a descriptor are
-    // read here.
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  score_req_t                      score_req_i    [NumTenants],
+    output logic           [NumTenants-1:0] score_ready_o,
+    // Only the leaf range of a partition and the outputs, base scores and tree set of a
+    // descriptor are read here.
     // verilator lint_off UNUSEDSIGNAL
-    input  ud_tenant_cfg_t tenant_cfg_i   [NumTenants],
-    input  ud_desc_t       desc_i         [NumTenants][          2],
+    input  ud_tenant_cfg_t                  tenant_cfg_i   [NumTenants],
+    input  ud_desc_t                        desc_i         [NumTenants][          2],
     // verilator lint_on UNUSEDSIGNAL
-    input  ud_frame_t      frame_i,
-    input  ud_tree_wr_t    tree_wr_i,
-    input  ud_leaf_wr_t    leaf_wr_i,
-    output logic           leaf_wr_ready_o,
-    output ud_exit_req_t   exit_req_o     [  NumBanks][NumSubBanks],
-    input  ud_exit_rsp_t   exit_rsp_i     [  NumBanks][NumSubBanks],
-    output sums_t          sums_o,
-    output ud_fault_t      fault_o
+    input  ud_frame_t                       frame_i,
+    input  ud_tree_wr_t                     tree_wr_i,
+    input  ud_leaf_wr_t                     leaf_wr_i,
+    output logic                            leaf_wr_ready_o,
+    output ud_exit_req_t                    exit_req_o     [  NumBanks][NumSubBanks],
+    input  ud_exit_rsp_t                    exit_rsp_i     [  NumBanks][NumSubBanks],
+    output sums_t                           sums_o,
+    output ud_fault_t                       fault_o
 );
 
-  localparam int unsigned NumJobs = 4;
+  localparam int unsigned TenantJobs = 2;
+  localparam int unsigned NumJobs = TenantJobs * NumTenants;
   localparam int unsigned JobW = $clog2(NumJobs);
-  localparam int unsigned BacklogJobs = NumJobs - 1;
+  localparam int unsigned OwnW = $clog2(TenantJobs);
   localparam int unsigned SubSlots = NumSlots / NumSubBanks;
   localparam int unsigned SubSlotW = $clog2(SubSlots);
   localparam int unsigned PartW = LeafValW + SlotW;
@@ -40,47 +41,36 @@ module ud_score
 
   typedef logic [NumBanks-1:0][NumSubBanks-1:0][SubSlots-1:0] tree_set_t;
 
-  // Scoring slots, called jobs here
-  logic         [   NumJobs-1:0]                                             job_valid_q;
-  logic         [   NumJobs-1:0]                                             job_urgent_q;
+  // Scoring slots, called jobs here, numbered by tenant and then by the tenant's own job
+  logic         [   NumJobs-1:0]                                             job_valid;
+  logic         [   NumJobs-1:0]                                             job_urgent;
   logic         [   NumJobs-1:0]                                             job_fault_q;
   logic         [   NumJobs-1:0]                                             job_done_q;
   ud_tag_t      [   NumJobs-1:0]                                             job_tag_q;
-  logic         [   NumJobs-1:0][      NoutW-1:0]                            job_nout_q;
-  logic         [   NumJobs-1:0][ NumClasses-1:0][      SumW-1:0]            job_base_q;
   tree_set_t    [   NumJobs-1:0]                                             job_pending_q;
-  logic         [   NumJobs-1:0][    NumJobs-1:0]                            older_q;
+  logic         [   NumJobs-1:0][      NoutW-1:0]                            job_nout;
+  logic         [   NumJobs-1:0][ NumClasses-1:0][      SumW-1:0]            job_base;
 
   logic         [   NumJobs-1:0]                                             job_fault_d;
   logic         [   NumJobs-1:0]                                             job_done_d;
   tree_set_t    [   NumJobs-1:0]                                             job_pending_d;
 
-  // Priority
-  logic         [   NumJobs-1:0][    NumJobs-1:0]                            same_tenant;
-  logic         [   NumJobs-1:0]                                             urgent;
-  logic         [   NumJobs-1:0][    NumJobs-1:0]                            beats;
-  logic         [   NumJobs-1:0]                                             request_beats;
-
   // Admission
-  // Only the outputs and base scores of the descriptor are taken
-  // verilator lint_off UNUSEDSIGNAL
-  ud_desc_t                                                                  request_desc;
-  // verilator lint_on UNUSEDSIGNAL
-  tree_set_t                                                                 request_trees;
-  logic                                                                      request_token;
-  logic                                                                      request_void;
-  logic         [   NumJobs-1:0]                                             leaving;
-  logic         [   NumJobs-1:0]                                             free;
-  logic         [        JobW:0]                                             backlog_held;
-  logic                                                                      load;
-  logic         [      JobW-1:0]                                             load_job;
+  tree_set_t    [NumTenants-1:0]                                             request_trees;
+  logic         [NumTenants-1:0]                                             request_token;
+  logic         [NumTenants-1:0]                                             request_void;
+  logic         [NumTenants-1:0]                                             request_valid;
+  logic         [NumTenants-1:0]                                             request_urgent;
+  logic         [   NumJobs-1:0]                                             load;
+  tree_set_t    [   NumJobs-1:0]                                             job_trees;
+  logic         [   NumJobs-1:0][       CtxW-1:0]                            job_ctx;
 
   // Sub-bank service
+  logic         [   NumJobs-1:0][    NumJobs-1:0]                            beats;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0][   NumJobs-1:0]            need;
   logic         [  NumBanks-1:0][NumSubBanks-1:0][   NumJobs-1:0]            win;
-  logic         [  NumBanks-1:0][NumSubBanks-1:0]                            request_win;
   logic         [  NumBanks-1:0][NumSubBanks-1:0]                            blocked;
   tree_set_t    [   NumJobs-1:0]                                             taken;
-  tree_set_t                                                                 request_taken;
   ud_exit_req_t [  NumBanks-1:0][NumSubBanks-1:0]                            exit_req_d;
   logic         [  NumBanks-1:0][NumSubBanks-1:0][      JobW-1:0]            exit_job_d;
   logic         [  NumBanks-1:0][NumSubBanks-1:0]                            exit_valid_q;
@@ -95,7 +85,6 @@ module ud_score
   ud_exit_rsp_t [  NumBanks-1:0][NumSubBanks-1:0]                            exit_rsp;
   logic         [NumTenants-1:0][  LeafAddrW-1:0]                            leaf_lo;
   logic         [NumTenants-1:0][  LeafAddrW-1:0]                            leaf_hi;
-  logic         [   NumJobs-1:0]                                             clear;
   logic         [  NumBanks-1:0]                                             bank_wr_ready;
   logic         [  NumBanks-1:0][NumSubBanks-1:0]                            busy;
   logic         [  NumBanks-1:0][NumSubBanks-1:0][      JobW-1:0]            busy_job;
@@ -105,172 +94,100 @@ module ud_score
   // Completion
   logic         [   NumJobs-1:0]                                             in_exit;
   logic         [   NumJobs-1:0]                                             in_answer;
-  logic         [   NumJobs-1:0]                                             order_blocked;
-  logic         [   NumJobs-1:0]                                             finish_ready;
+  logic         [   NumJobs-1:0]                                             leaving;
   logic         [      JobW-1:0]                                             finish_job;
   logic         [  NumBanks-1:0][ NumClasses-1:0][     PartW-1:0]            finish_part;
+  logic         [     NoutW-1:0]                                             finish_nout;
+  logic         [NumClasses-1:0][       SumW-1:0]                            finish_base;
 
   // Host leaf writes
   logic                                                                      claim;
-  logic                                                                      target_jobs_need;
-  logic                                                                      target_request_need;
   logic                                                                      target_any;
   logic                                                                      target_busy_next;
   logic         [  SpacingW-1:0]                                             spacing_q;
   logic         [     WaitW-1:0]                                             wait_q;
 
   // ---------------------------------------------------------------------------
-  // Priority: jobs admitted urgent first, then the oldest admission
-
-  // Give an older job of a tenant the urgency of its younger ones, because they cannot leave
-  // before it.
-  always_comb begin
-    for (int i = 0; i < NumJobs; i++) begin
-      urgent[i] = 1'b0;
-      for (int k = 0; k < NumJobs; k++) begin
-        same_tenant[i][k] = (job_tag_q[i].tenant == job_tag_q[k].tenant);
-        if (job_valid_q[k] && job_urgent_q[k] && same_tenant[i][k]) begin
-          urgent[i] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < NumJobs; i++) begin
-      for (int k = 0; k < NumJobs; k++) begin
-        beats[i][k] = (urgent[i] && !urgent[k]) || ((urgent[i] == urgent[k]) && older_q[i][k]);
-      end
-      request_beats[i] = score_req_i.urgent && !urgent[i];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Completion and cross-bank entry, one job per cycle in tenant order
-
-  always_comb begin
-    for (int j = 0; j < NumJobs; j++) begin
-      order_blocked[j] = 1'b0;
-      for (int k = 0; k < NumJobs; k++) begin
-        if ((k != j) && job_valid_q[k] && same_tenant[k][j] && older_q[k][j]) begin
-          order_blocked[j] = 1'b1;
-        end
-      end
-      finish_ready[j] = job_valid_q[j] && job_done_q[j] && !order_blocked[j];
-    end
-  end
-
-  always_comb begin
-    for (int j = 0; j < NumJobs; j++) begin
-      leaving[j] = finish_ready[j];
-      for (int k = 0; k < NumJobs; k++) begin
-        if ((k != j) && finish_ready[k] && !beats[j][k]) begin
-          leaving[j] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    finish_job = '0;
-    for (int j = 0; j < NumJobs; j++) begin
-      if (leaving[j]) begin
-        finish_job = JobW'(j);
-      end
-    end
-    for (int b = 0; b < NumBanks; b++) begin
-      finish_part[b] = bank_part[b][finish_job];
-    end
-  end
-
-  ud_score_sum #(
-      .sums_t(sums_t),
-      .PartW (PartW)
-  ) u_sum (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (|leaving),
-      .urgent_i(job_urgent_q[finish_job]),
-      .fault_i (job_fault_q[finish_job]),
-      .tag_i   (job_tag_q[finish_job]),
-      .nout_i  (job_nout_q[finish_job]),
-      .base_i  (job_base_q[finish_job]),
-      .part_i  (finish_part),
-      .frame_i (frame_i),
-      .sums_o  (sums_o)
-  );
-
-  // ---------------------------------------------------------------------------
   // Admission
 
-  // Keep one job free for urgent tenants
   always_comb begin
-    backlog_held = '0;
-    for (int j = 0; j < NumJobs; j++) begin
-      free[j] = !job_valid_q[j] || leaving[j];
-      if (job_valid_q[j] && !job_urgent_q[j] && !leaving[j]) begin
-        backlog_held = backlog_held + 1'b1;
-      end
+    for (int t = 0; t < NumTenants; t++) begin
+      request_valid[t]  = score_req_i[t].valid;
+      request_urgent[t] = score_req_i[t].urgent;
+      request_token[t]  = score_req_i[t].tag.token;
     end
   end
-
-  always_comb begin
-    load_job = '0;
-    for (int j = NumJobs - 1; j >= 0; j--) begin
-      if (free[j]) begin
-        load_job = JobW'(j);
-      end
-    end
-  end
-
-  assign score_ready_o = |free && (score_req_i.urgent || (32'(backlog_held) < BacklogJobs));
-  assign load = score_req_i.valid && score_ready_o;
 
   // Split the model's trees by sub-bank, slot parity choosing the sub-bank. The tree set comes
-  // with the request, to keep the descriptor lookup off the path to the job registers.
-  assign request_desc = desc_i[score_req_i.tag.tenant][score_req_i.tag.slot];
-  assign request_token = score_req_i.tag.token;
-
-  // Give a token no trees, so it reads no leaf and is done in the cycle after its admission
+  // with the request, to keep the descriptor lookup off the path to the job registers. A token
+  // gets no trees, so it reads no leaf and is done in the cycle after its admission.
   always_comb begin
-    for (int b = 0; b < NumBanks; b++) begin
-      for (int h = 0; h < NumSubBanks; h++) begin
-        for (int k = 0; k < SubSlots; k++) begin
-          request_trees[b][h][k] = score_req_i.trees[b][NumSubBanks*k+h] && !request_token;
+    for (int t = 0; t < NumTenants; t++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        for (int h = 0; h < NumSubBanks; h++) begin
+          for (int k = 0; k < SubSlots; k++) begin
+            request_trees[t][b][h][k] = score_req_i[t].trees[b][NumSubBanks*k+h]
+                && !request_token[t];
+          end
         end
       end
     end
   end
 
   // Void records only, a token keeps its tag as the scheduler sent it
-  assign request_void = score_req_i.tag.void_msg || (!request_token && frame_i.valid
-      && frame_i.bad && (frame_i.frame_tag == score_req_i.tag.frame_tag));
+  always_comb begin
+    for (int t = 0; t < NumTenants; t++) begin
+      request_void[t] = score_req_i[t].tag.void_msg || (!request_token[t] && frame_i.valid
+          && frame_i.bad && (frame_i.frame_tag == score_req_i[t].tag.frame_tag));
+    end
+  end
+
+  // Rank the jobs and pick the one that enters the cross-bank adder
+  ud_score_jobs #(
+      .TenantJobs(TenantJobs),
+      .NumJobs   (NumJobs),
+      .JobW      (JobW)
+  ) u_jobs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_valid_i (request_valid),
+      .req_urgent_i(request_urgent),
+      .done_i      (job_done_q),
+      .ready_o     (score_ready_o),
+      .load_o      (load),
+      .valid_o     (job_valid),
+      .urgent_o    (job_urgent),
+      .beats_o     (beats),
+      .leave_o     (leaving),
+      .leave_job_o (finish_job)
+  );
+
+  // Merge each job's pending trees with the request it loads, since an idle job has none
+  always_comb begin
+    for (int t = 0; t < NumTenants; t++) begin
+      for (int s = 0; s < TenantJobs; s++) begin
+        job_trees[t*TenantJobs+s] = job_pending_q[t*TenantJobs+s]
+            | (load[t*TenantJobs+s] ? request_trees[t] : '0);
+        job_ctx[t*TenantJobs+s] = load[t*TenantJobs+s] ? score_req_i[t].tag.ctx
+            : job_tag_q[t*TenantJobs+s].ctx;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Sub-bank service, one tree per sub-bank and cycle
 
-  // Pick the winner of every sub-bank, a request beating only jobs that are not urgent
-  always_comb begin
-    for (int b = 0; b < NumBanks; b++) begin
-      for (int h = 0; h < NumSubBanks; h++) begin
-        logic [NumJobs-1:0] need;
-        logic               request_need;
+  // Pick the winner of every sub-bank
+  for (genvar b = 0; b < NumBanks; b++) begin : g_pick
+    for (genvar h = 0; h < NumSubBanks; h++) begin : g_sub
+      always_comb begin
         for (int j = 0; j < NumJobs; j++) begin
-          need[j] = job_valid_q[j] && (job_pending_q[j][b][h] != '0);
+          need[b][h][j] = (job_trees[j][b][h] != '0);
         end
-        request_need = load && (request_trees[b][h] != '0);
-
-        request_win[b][h] = request_need;
-        for (int k = 0; k < NumJobs; k++) begin
-          if (need[k] && !request_beats[k]) begin
-            request_win[b][h] = 1'b0;
-          end
-        end
-
         for (int j = 0; j < NumJobs; j++) begin
-          win[b][h][j] = need[j] && !(request_need && request_beats[j]);
+          win[b][h][j] = need[b][h][j];
           for (int k = 0; k < NumJobs; k++) begin
-            if ((k != j) && need[k] && !beats[j][k]) begin
+            if ((k != j) && need[b][h][k] && !beats[j][k]) begin
               win[b][h][j] = 1'b0;
             end
           end
@@ -281,28 +198,18 @@ module ud_score
 
   // Take the lowest pending tree of the winner
   always_comb begin
-    request_taken = '0;
     taken = '0;
     exit_req_d = '0;
     exit_job_d = '0;
     for (int b = 0; b < NumBanks; b++) begin
       for (int h = 0; h < NumSubBanks; h++) begin
-        if (!blocked[b][h]) begin
-          if (request_win[b][h]) begin
-            request_taken[b][h] = request_trees[b][h] & (~request_trees[b][h] + 1'b1);
+        for (int j = 0; j < NumJobs; j++) begin
+          if (win[b][h][j] && !blocked[b][h]) begin
+            taken[j][b][h] = job_trees[j][b][h] & (~job_trees[j][b][h] + 1'b1);
             exit_req_d[b][h].valid = 1'b1;
-            exit_req_d[b][h].slot = {lowest(request_trees[b][h]), 1'(h)};
-            exit_req_d[b][h].ctx = score_req_i.tag.ctx;
-            exit_job_d[b][h] = load_job;
-          end
-          for (int j = 0; j < NumJobs; j++) begin
-            if (win[b][h][j]) begin
-              taken[j][b][h] = job_pending_q[j][b][h] & (~job_pending_q[j][b][h] + 1'b1);
-              exit_req_d[b][h].valid = 1'b1;
-              exit_req_d[b][h].slot = {lowest(job_pending_q[j][b][h]), 1'(h)};
-              exit_req_d[b][h].ctx = job_tag_q[j].ctx;
-              exit_job_d[b][h] = JobW'(j);
-            end
+            exit_req_d[b][h].slot = exit_req_d[b][h].slot | {lowest(job_trees[j][b][h]), 1'(h)};
+            exit_req_d[b][h].ctx = exit_req_d[b][h].ctx | job_ctx[j];
+            exit_job_d[b][h] = exit_job_d[b][h] | JobW'(j);
           end
         end
       end
@@ -370,13 +277,11 @@ module ud_score
   // cycle its last leaf is summed.
   always_comb begin
     for (int j = 0; j < NumJobs; j++) begin
-      clear[j] = load && (32'(load_job) == j);
-      if (clear[j]) begin
-        job_pending_d[j] = request_trees & ~request_taken;
-        job_done_d[j] = (request_trees == '0);
+      job_pending_d[j] = job_trees[j] & ~taken[j];
+      if (load[j]) begin
+        job_done_d[j] = (job_trees[j] == '0);
       end else begin
-        job_pending_d[j] = job_pending_q[j] & ~taken[j];
-        job_done_d[j] = job_valid_q[j] && !leaving[j] && (job_pending_q[j] == '0) && !in_exit[j]
+        job_done_d[j] = job_valid[j] && !leaving[j] && (job_pending_q[j] == '0) && !in_exit[j]
             && !in_answer[j];
       end
     end
@@ -384,50 +289,78 @@ module ud_score
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_valid_q   <= '0;
-      job_urgent_q  <= '0;
       job_fault_q   <= '0;
       job_done_q    <= '0;
       job_pending_q <= '0;
-      older_q       <= '0;
     end else begin
       job_done_q    <= job_done_d;
       job_pending_q <= job_pending_d;
       for (int j = 0; j < NumJobs; j++) begin
-        older_q[j][j] <= 1'b0;
-        if (clear[j]) begin
-          job_valid_q[j]  <= 1'b1;
-          job_urgent_q[j] <= score_req_i.urgent;
-          job_fault_q[j]  <= 1'b0;
-          for (int k = 0; k < NumJobs; k++) begin
-            if (k != j) begin
-              older_q[k][j] <= 1'b1;
-              older_q[j][k] <= 1'b0;
-            end
-          end
-        end else begin
-          job_fault_q[j] <= job_fault_d[j];
-          if (leaving[j]) begin
-            job_valid_q[j] <= 1'b0;
-          end
-        end
+        job_fault_q[j] <= load[j] ? 1'b0 : job_fault_d[j];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int j = 0; j < NumJobs; j++) begin
-      if (clear[j]) begin
-        job_tag_q[j]          <= score_req_i.tag;
-        job_tag_q[j].void_msg <= request_void;
-        job_nout_q[j]         <= request_desc.nout;
-        job_base_q[j]         <= request_desc.base;
-      end else if (!job_tag_q[j].token && frame_i.valid && frame_i.bad
-          && (frame_i.frame_tag == job_tag_q[j].frame_tag)) begin
-        job_tag_q[j].void_msg <= 1'b1;
+    for (int t = 0; t < NumTenants; t++) begin
+      for (int s = 0; s < TenantJobs; s++) begin
+        if (load[t*TenantJobs+s]) begin
+          job_tag_q[t*TenantJobs+s]          <= score_req_i[t].tag;
+          job_tag_q[t*TenantJobs+s].void_msg <= request_void[t];
+        end else if (!job_tag_q[t*TenantJobs+s].token && frame_i.valid && frame_i.bad
+            && (frame_i.frame_tag == job_tag_q[t*TenantJobs+s].frame_tag)) begin
+          job_tag_q[t*TenantJobs+s].void_msg <= 1'b1;
+        end
       end
     end
   end
+
+  // Read the outputs and base scores from the job's descriptor slot, which the registers keep
+  // unchanged while the slot has messages in flight
+  always_comb begin
+    for (int t = 0; t < NumTenants; t++) begin
+      for (int s = 0; s < TenantJobs; s++) begin
+        job_nout[t*TenantJobs+s] = desc_i[t][job_tag_q[t*TenantJobs+s].slot].nout;
+        job_base[t*TenantJobs+s] = desc_i[t][job_tag_q[t*TenantJobs+s].slot].base;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cross-bank adder entry
+
+  // Select by AND-OR, because the leaving job is known late
+  always_comb begin
+    finish_part = '0;
+    finish_nout = '0;
+    finish_base = '0;
+    for (int j = 0; j < NumJobs; j++) begin
+      if (leaving[j]) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          finish_part[b] = finish_part[b] | bank_part[b][j];
+        end
+        finish_nout = finish_nout | job_nout[j];
+        finish_base = finish_base | job_base[j];
+      end
+    end
+  end
+
+  ud_score_sum #(
+      .sums_t(sums_t),
+      .PartW (PartW)
+  ) u_sum (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (|leaving),
+      .urgent_i(job_urgent[finish_job]),
+      .fault_i (job_fault_q[finish_job]),
+      .tag_i   (job_tag_q[finish_job]),
+      .nout_i  (finish_nout),
+      .base_i  (finish_base),
+      .part_i  (finish_part),
+      .frame_i (frame_i),
+      .sums_o  (sums_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Tree table
@@ -447,8 +380,8 @@ module ud_score
     for (int b = 0; b < NumBanks; b++) begin
       for (int h = 0; h < NumSubBanks; h++) begin
         fetch_tree[b][h] = tree_q[b][exit_req_q[b][h].slot];
-        fetch_tenant[b][h] = job_tag_q[exit_job_q[b][h]].tenant;
-        fetch_counted[b][h] = (NoutW'(fetch_tree[b][h].cls) < job_nout_q[exit_job_q[b][h]]);
+        fetch_tenant[b][h] = TenantW'(exit_job_q[b][h] >> OwnW);
+        fetch_counted[b][h] = (NoutW'(fetch_tree[b][h].cls) < job_nout[exit_job_q[b][h]]);
       end
     end
   end
@@ -488,7 +421,7 @@ module ud_score
         .exit_rsp_i     (exit_rsp[b]),
         .leaf_lo_i      (leaf_lo),
         .leaf_hi_i      (leaf_hi),
-        .clear_i        (clear),
+        .clear_i        (load),
         .leaf_wr_i      (leaf_wr_i),
         .leaf_wr_ready_o(bank_wr_ready[b]),
         .busy_o         (busy[b]),
@@ -515,17 +448,7 @@ module ud_score
   // two cycles later. The claim is taken after the write has lost 254 cycles to reads, at most
   // once in 64 cycles, and only when the RAM is not already free in the next cycle. It holds the
   // read whatever tenant wins it, because a bound on the write must not depend on traffic.
-  always_comb begin
-    target_jobs_need = 1'b0;
-    for (int j = 0; j < NumJobs; j++) begin
-      if (job_valid_q[j] && (job_pending_q[j][leaf_wr_i.bank][leaf_wr_i.sub] != '0)) begin
-        target_jobs_need = 1'b1;
-      end
-    end
-  end
-
-  assign target_request_need = load && (request_trees[leaf_wr_i.bank][leaf_wr_i.sub] != '0);
-  assign target_any = target_jobs_need || target_request_need;
+  assign target_any = need[leaf_wr_i.bank][leaf_wr_i.sub] != '0;
   assign target_busy_next = exit_valid_q[leaf_wr_i.bank][leaf_wr_i.sub];
   assign claim = leaf_wr_i.valid && !leaf_wr_ready_o && (spacing_q == '0)
       && (wait_q == WaitW'(ClaimAfter)) && target_busy_next && target_any;
@@ -574,38 +497,30 @@ module ud_score
   // The checks sample the reset only to disable themselves.
   // verilator lint_off SYNCASYNCNET
 
-  logic [JobW:0] backlog_jobs;
+  for (genvar t = 0; t < NumTenants; t++) begin : g_check_tenant
+    a_request_tenant :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        score_req_i[t].valid |-> score_req_i[t].tag.tenant == TenantW'(t))
+    else $error("ud_score: request on port %0d carries another tenant", t);
 
-  always_comb begin
-    backlog_jobs = '0;
-    for (int j = 0; j < NumJobs; j++) begin
-      if (job_valid_q[j] && !job_urgent_q[j]) begin
-        backlog_jobs = backlog_jobs + 1'b1;
-      end
+    a_request_trees :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        score_req_i[t].valid && !request_token[t]
+        |-> score_req_i[t].trees == desc_i[t][score_req_i[t].tag.slot].trees)
+    else $error("ud_score: request tree set of tenant %0d differs from its descriptor", t);
+
+    for (genvar s = 0; s < TenantJobs; s++) begin : g_own
+      a_job_tenant :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          job_valid[t*TenantJobs+s] |-> job_tag_q[t*TenantJobs+s].tenant == TenantW'(t))
+      else $error("ud_score: job %0d of tenant %0d holds another tenant", t * TenantJobs + s, t);
+
+      a_token_done :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          load[t*TenantJobs+s] && request_token[t] |=> job_done_q[t*TenantJobs+s])
+      else $error("ud_score: token not done in the cycle after its admission");
     end
   end
-
-  a_backlog_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(backlog_jobs) <= BacklogJobs)
-  else $error("ud_score: backlogged tenants hold every job");
-
-  a_request_trees :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      score_req_i.valid && !request_token |-> score_req_i.trees == request_desc.trees)
-  else $error("ud_score: request tree set differs from its descriptor");
-
-  a_load_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> free[load_job])
-  else $error("ud_score: request loaded into a busy job");
-
-  a_one_leaving :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(leaving))
-  else $error("ud_score: two jobs enter the cross-bank adder");
-
-  a_leave_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      leaving[finish_job] |-> !order_blocked[finish_job])
-  else $error("ud_score: job leaves ahead of an older job of its tenant");
 
   // Check the target's terms against every sub-bank's winner
   logic [NumBanks-1:0][NumSubBanks-1:0] winner_any;
@@ -613,7 +528,7 @@ module ud_score
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       for (int h = 0; h < NumSubBanks; h++) begin
-        winner_any[b][h] = request_win[b][h] || (win[b][h] != '0);
+        winner_any[b][h] = (win[b][h] != '0);
       end
     end
   end
@@ -653,23 +568,21 @@ module ud_score
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> wait_q == WaitW'(ClaimAfter))
   else $error("ud_score: host write claimed before losing %0d cycles", ClaimAfter);
 
-  a_token_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load && request_token |=> job_done_q[$past(
-      load_job
-  )])
-  else $error("ud_score: token not done in the cycle after its admission");
-
   for (genvar j = 0; j < NumJobs; j++) begin : g_check_job
+    a_idle_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !job_valid[j] |-> (job_pending_q[j] == '0))
+    else $error("ud_score: idle job %0d holds trees", j);
+
     a_done_drained :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        job_valid_q[j] && job_done_q[j] |-> !in_exit[j] && !in_answer[j]
+        job_valid[j] && job_done_q[j] |-> !in_exit[j] && !in_answer[j]
         && (job_pending_q[j] == '0))
     else $error("ud_score: job %0d done with trees in flight", j);
 
     a_token_tag_kept :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        job_valid_q[j] && job_tag_q[j].token && !leaving[j] |=> $stable(
+        job_valid[j] && job_tag_q[j].token && !leaving[j] |=> $stable(
         job_tag_q[j]
     ))
     else $error("ud_score: tag of token job %0d changed", j);
@@ -679,13 +592,17 @@ module ud_score
     for (genvar h = 0; h < NumSubBanks; h++) begin : g_check_sub
       a_exit_of_valid_job :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          exit_valid_q[b][h] |-> job_valid_q[exit_job_q[b][h]])
+          exit_valid_q[b][h] |-> job_valid[exit_job_q[b][h]])
       else $error("ud_score: exit request of an idle job");
 
       a_token_no_read :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           exit_valid_q[b][h] |-> !job_tag_q[exit_job_q[b][h]].token)
       else $error("ud_score: exit request of a token");
+
+      a_one_winner :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(win[b][h]))
+      else $error("ud_score: two jobs win leaf sub-bank %0d of bank %0d", h, b);
     end
   end
   // verilator lint_on SYNCASYNCNET
