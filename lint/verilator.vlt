@@ -8,4 +8,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/ud_regs_desc.sv" -match "*'wr_data_i'[31:24
 // because the stages behind it rank by the urgent bit that scoring requests
 // carry. The top keeps the nets because the testbench probe samples them.
 lint_off -rule UNUSEDSIGNAL -file "*ud_top.sv" -match "*'backlogged'*"
+// The same holds for the queue flags.
 lint_off -rule UNUSEDSIGNAL -file "*ud_top.sv" -match "*'queued'*"
