@@ -11,8 +11,8 @@ module ud_tb_probe
     input logic          [NumTenants-1:0] queued,
     input logic          [NumTenants-1:0] backlogged,
     input ud_exit_req_t                   exit_req     [NumBanks][NumSubBanks],
-    input ud_score_req_t                  score_req,
-    input logic                           score_ready,
+    input ud_score_req_t                  score_req    [NumTenants],
+    input logic          [NumTenants-1:0] score_ready,
     input ud_sums_t                       sums,
     input ud_row_wr_t                     row_wr,
     input logic                           row_wr_ready,
@@ -52,11 +52,12 @@ module ud_tb_probe
       sample.host_claim    = host_claim;
       sample.queued        = queued;
       sample.backlogged    = backlogged;
-      sample.admit         = score_req.valid && score_ready;
-      sample.admit_urgent  = score_req.urgent;
-      sample.admit_tenant  = score_req.tag.tenant;
-      sample.admit_ctx     = score_req.tag.ctx;
-      sample.admit_trees   = score_req.trees;
+      for (int t = 0; t < NumTenants; t++) begin
+        sample.admit[t]        = score_req[t].valid && score_ready[t];
+        sample.admit_urgent[t] = score_req[t].urgent;
+        sample.admit_ctx[t]    = score_req[t].tag.ctx;
+        sample.admit_trees[t]  = score_req[t].trees;
+      end
       sample.sums_valid    = sums.valid;
       sample.sums_tenant   = sums.tag.tenant;
       sample.sums_ctx      = sums.tag.ctx;

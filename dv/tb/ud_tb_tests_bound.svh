@@ -563,29 +563,31 @@
         end
       end
 
-      // Open a job at admission
-      if (s.admit) begin
-        int j = job_tenant.size();
+      // Open a job at every admission of the cycle
+      for (int t = 0; t < NumTenants; t++) begin
+        int j;
         int reads = 0;
-        job_tenant.push_back(s.admit_tenant);
-        job_ctx.push_back(s.admit_ctx);
+        if (!s.admit[t]) continue;
+        j = job_tenant.size();
+        job_tenant.push_back(t);
+        job_ctx.push_back(s.admit_ctx[t]);
         job_admit.push_back(s.cycle);
         job_last.push_back(0);
         job_sums.push_back(0);
         for (int b = 0; b < NumBanks; b++)
         for (int h = 0; h < 2; h++) begin
           int count = 0;
-          for (int slot = h; slot < NumSlots; slot += 2) if (s.admit_trees[b][slot]) count++;
+          for (int slot = h; slot < NumSlots; slot += 2) if (s.admit_trees[t][b][slot]) count++;
           pending[16*j+2*b+h] = count;
           reads += count;
         end
         job_left.push_back(reads);
         open.push_back(j);
-        if (s.admit_tenant == a) begin
+        if (t == a) begin
           a_jobs++;
           if (s.backlogged[a]) a_admit_backlogged++;
-          if (s.admit_urgent) a_urgent++;
-        end else if (s.admit_urgent) begin
+          if (s.admit_urgent[t]) a_urgent++;
+        end else if (s.admit_urgent[t]) begin
           other_urgent++;
         end
       end
