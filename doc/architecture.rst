@@ -45,7 +45,7 @@ Units
    * - ``ud_leafvec``
      - Leaf vectors per tree and context, exit-leaf finders
    * - ``ud_score``
-     - Four scoring jobs, leaf fetch from two sub-banks per bank, host
+     - Two scoring jobs per tenant, leaf fetch from two sub-banks per bank, host
        leaf writes and their claims, per-bank partial sums, cross-bank
        adder tree, base scores and saturation
    * - ``ud_decide``
@@ -224,14 +224,13 @@ model's feature mask has landed. ``score_req_o`` is presented
 combinationally from the scheduler's registers in the cycle after the
 last merge. Only the oldest unscored context of a tenant is offered,
 whether it holds a record or a token, and only while the tenant has
-output-queue credit, so records and tokens keep message order. The
-admission pick serves first the tenants that own wheel slots and whose
-queue holds no entry, and sets ``urgent`` for a tenant whose queue holds
-no entry. The score unit
-takes it at the end of a cycle with ``score_ready_o`` high. The request
-carries the tree set of the context's descriptor slot, looked up per tenant
-before the admission pick, and the pick selects the request by AND-OR, so
-that neither unit indexes the descriptors on the path from the pick to the
+output-queue credit, so records and tokens keep message order. Every
+tenant has its own request, ``score_req_o[t]``, and ``urgent`` is set
+while the tenant owns wheel slots and its queue holds no entry. The score
+unit takes the request at the end of a cycle with ``score_ready_o[t]``
+high, and takes any number of tenants' requests in one cycle. The request
+carries the tree set of the context's descriptor slot, looked up per
+tenant from registers, so that no descriptor is indexed on the path to the
 score unit's job registers.
 
 ``ud_score`` presents ``exit_req_o[b][h]`` from its registers, only for
@@ -245,12 +244,18 @@ last leaf has been summed, its eight partial sums go through a two-stage
 cross-bank adder with the base scores and saturation to ``sums_o``.
 Records of one tenant leave ``ud_score`` in admission order.
 
-``ud_score`` holds four jobs and keeps one of them for urgent requests.
-A job latches ``score_req.urgent`` at admission, and that flag ranks it
-at every leaf sub-bank and at the entry to the cross-bank adder. Urgent
-jobs go first and the oldest job goes first among equals. An older job
-takes the urgency of a younger job of its tenant, because it must leave
-first.
+``ud_score`` holds two jobs for each tenant (``ud_score_jobs``).
+``score_ready_o[t]`` is high while one of tenant *t*'s jobs was idle at
+the start of the cycle, so it depends on that tenant's two job flags
+alone, and a job that enters the adder takes a new request from the next
+cycle. A job latches ``urgent`` at admission, and that flag ranks it at
+every leaf sub-bank and at the entry to the cross-bank adder. Urgent jobs
+go first and the oldest job goes first among equals. Jobs admitted in the
+same cycle take their age from a round-robin order over tenants, kept in
+the same age matrix. An older job takes the urgency of a younger job of
+its tenant, because it must leave first. The number of outputs and the
+base scores are read from the job's descriptor slot at the adder entry,
+which cannot change while the slot has messages in flight.
 
 A token (``tag.token`` set) is admitted like a record, but its tree set
 is taken as empty. It reads no leaf, so it cannot raise a leaf fault, and
@@ -323,7 +328,7 @@ only while the queue is empty.
 The queue reports each cycle's overflow count from a register, a cycle
 late. The hold register therefore lags by that count, and a bind takes
 the sum of two registers, so no adder sits behind the bind select or the
-admission pick.
+scoring request.
 
 A message that starts while its tenant is faulted is counted at once
 (``evt_o[t].drop_fault``) when the tenant has no busy context, an empty
@@ -356,9 +361,9 @@ cycle it stands at the head, without the arbiter, the token bucket or
 one per tenant a cycle, with the overflow gap that the entry's tag
 carries, and ``ud_regs`` counts from it.
 
-A tenant counts as bursting at the output while its feature-vector queue
-holds an entry (``queued_o`` of ``ud_sched``), while it has cancels to
-send, or while a second entry waits in its output queue. ``release_o``
+Every output-queue entry keeps the ``urgent`` bit of its decision. A
+tenant goes first at the output arbiter (``ud_egress_arbiter``) while its
+next decision is urgent and it has no cancels to send. ``release_o``
 frees the context in the cycle its record or token is written, with
 ``dropped`` set for a token. ``out_credit_o[t]`` returns one credit when a
 record of tenant *t* leaves the output register, and when a token or a

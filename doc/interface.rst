@@ -644,6 +644,14 @@ fits its reserved share. A model fits when all of these hold:
   every 256 consecutive cycles finds the tenant without a ready row, so
   the cycle that a forced row claim moves is made up before the next
   claim.
+* The tenant owns the same slots in every bank. Its messages then finish
+  their comparisons in cycles of its own slots, in which no other tenant
+  finishes one in its own slots.
+
+The last condition is needed because the output sends one record a
+cycle. When the slots of tenants differ between banks, up to eight
+tenants inside their shares can finish a message in the same cycle, and
+the last of their records waits seven cycles.
 
 A model stored in 64 full rows, eight per bank, meets the throughput
 target of 2,048 nodes per 64-byte message. A model set that leaves rows
@@ -720,25 +728,54 @@ beat in between.
 Other shared stages
 ~~~~~~~~~~~~~~~~~~~
 
-At leaf reads and the cross-bank adder, a message that was admitted to
-scoring as urgent goes ahead of the others, and so do the older messages
-of its tenant in scoring. A message is urgent when its tenant's
-feature-vector queue is empty. The top-two network takes messages in the
-order the adder sends them. At scoring admission the same holds for tenants that own wheel
-slots, and tenants without slots are admitted in age order. At the output, a tenant goes first when its
-feature-vector queue is empty, it has no cancels to send and at most one entry waits in its output queue,
-in round robin among such tenants. The others share the remaining cycles
-by weighted round robin with ``OUT_WEIGHT`` records a round (a weight of
-0 counts as 1). Collisions
-between tenants that all go first are possible and lie outside the
-isolation target.
+Behind the banks a message passes scoring admission, the leaf reads, the
+cross-bank adder, the top-two network and the output. A message is
+urgent when its tenant owns wheel slots and its feature-vector queue is
+empty in the cycle in which the message is admitted to scoring. Urgent
+messages go first at every one of these stages.
+
+A message asks for scoring once it has finished its comparisons, when it
+is the oldest message of its tenant not yet admitted and an entry of the
+tenant's output queue is reserved for it. Each tenant has two scoring
+jobs of its own, and any number of tenants are admitted in one cycle. A
+message is admitted in the cycle in which it asks unless both of its
+tenant's jobs are busy, so other tenants never delay its admission. A
+job is busy from its admission to the cycle in which its message enters
+the cross-bank adder, and takes a new message from the cycle after that.
+
+Each leaf sub-bank reads one leaf a cycle, and the cross-bank adder takes
+one message a cycle. At both, urgent messages go first, and so do the
+older messages of their tenant in scoring, which must leave before them.
+Among equals the earliest admission goes first. Messages admitted in the
+same cycle are ordered by tenant in round robin, from the tenant after
+the one that came first in the last cycle with an admission. A tenant's
+messages enter the adder in admission order. The top-two network takes
+messages in the order the adder sends them.
+
+At the output, a tenant goes first when its next decision is urgent and
+it has no cancels to send, in round robin among such tenants. Its next
+decision is the head of its output queue, or the record that arrives in
+its empty queue. The other tenants share the remaining cycles by
+weighted round robin with ``OUT_WEIGHT`` records a round (a weight of 0
+counts as 1).
+
+Messages of a tenant whose queue holds an entry, or that owns no wheel
+slot, never go ahead of an urgent message. Urgent messages of several
+tenants can meet at these stages when they finish their comparisons in
+the same cycle, or when one of them waited for a job of its own tenant,
+and then the later ones wait. A tenant whose model is larger than its
+share goes first while its queue happens to be empty. Among tenants that
+fit their shares (see `Fitting a reserved share`_), messages finish in
+the same cycle only while a tenant is backlogged by two fully arrived
+contexts and takes a row outside its slots.
 
 A tenant's records are also gated by its token bucket when
-``BUCKET_RATE`` is not 0. The bucket starts full, gains ``BUCKET_RATE``
-/256 of a record each cycle up to ``BUCKET_DEPTH`` records (a depth of 0
-counts as 1), and a decision record is presented only while the bucket
-holds at least one whole record, which it then spends. Cancels are
-neither held nor charged by the bucket.
+``BUCKET_RATE`` is not 0. The bucket is held full while ``BUCKET_RATE``
+is 0, gains ``BUCKET_RATE``/256 of a record each cycle up to
+``BUCKET_DEPTH`` records (a depth of 0 counts as 1), and a decision
+record is presented only while the bucket holds at least one whole
+record, which it then spends. Cancels are neither held nor charged by
+the bucket.
 
 Registers
 ---------
