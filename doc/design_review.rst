@@ -7,7 +7,8 @@ the plan and the requirements raised five more cases, listed under R2, and
 a review of the two changes made during design raised fourteen, listed
 under R3. A review of the scheduler's timing change raised four, listed
 under R4, a review of the closure changes seven, listed under R5, and a
-review of the drop order and host-write changes eight, listed under R6.
+review of the drop order and host-write changes eight, listed under R6,
+and a review of the scoring admission change five, listed under R8.
 Each row gives the failing case, its severity, the fix or the
 reason for none, and the test that covers it. A row whose case has no
 test yet says so.
@@ -750,3 +751,81 @@ was a fault of the RTL.
        assertions ``a_fault_kept`` and ``a_held_reported`` in
        ``ud_score_fault`` check both in every run.
      - ``fault_leaf_pair`` (top level), ``ud_formal_leaf``
+
+Review of the scoring admission change
+--------------------------------------
+
+Top-level tests written from the sharing targets, and a reading of the
+stages behind the banks and of the port constraints, found the faults
+below. The admission change that fixes the first two was then read
+against the same cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R8-1
+     - Eight tenants without wheel slots, each with 256 nodes in one full
+       row per bank, at line rate. The score unit kept one of its four
+       jobs for urgent requests, and a job stays from admission to the
+       adder for four cycles or more, so requests that are not urgent were
+       admitted three in four cycles. Each tenant dropped 57 or 58 of 300
+       messages.
+     - Missed throughput target
+     - Fixed. Each tenant has two scoring jobs of its own, and every
+       tenant is admitted in the cycle it asks while one of its own jobs
+       is idle, with no pool and no reserve.
+     - ``throughput_noslot``, ``throughput_noslot_seven``,
+       ``throughput_noslot_leaf``, ``throughput_slot_blocks`` (top level)
+   * - R8-2
+     - A tenant inside its share finishes a message in the same cycle as
+       up to five oversized tenants whose queues happen to be empty. All
+       of them are urgent, admission takes one a cycle, and the tenant
+       waits five cycles (21 against 16 alone).
+     - Isolation breach
+     - Fixed at admission by the per-tenant jobs, which no other tenant
+       can delay. The output ranks by the urgent bit that each decision
+       carries from its admission, instead of by the feature-vector queue
+       at the time of output.
+     - ``share_case_b``, ``share_case_b_beat``, ``share_priority`` (top
+       level)
+   * - R8-3
+     - Eight tenants that all fit their shares, each owning one slot in
+       eight of every bank but a different slot in each bank, finish every
+       message in the same cycle. Their eight records are ready together,
+       and the output sends one a cycle, so the last waits seven cycles.
+     - Missed isolation and latency targets
+     - No fix within one record a cycle at the output. The fit rule now
+       asks that a tenant own the same slots in every bank, so that
+       tenants inside their shares finish in different cycles.
+       ``share_case_a`` keeps the failing case and is listed as a known
+       failing test.
+     - ``share_case_a`` (fails, listed), ``share_case_a_aligned`` (top
+       level)
+   * - R8-4
+     - The minimum output delay of every unit was +128 ps, which relaxes
+       the hold check at an output to -128 ps, while every receiving unit
+       is hold-fixed for inputs that hold until 128 ps after the edge. A
+       flop that drives an output directly passed both unit layouts and
+       changes its output about 27 ps after the edge at the fast corner.
+     - Hold violation between units
+     - Fixed. The minimum output delay is -128 ps, so the layout of every
+       unit holds its outputs as long as the receivers assume. The unit
+       runs of ``make synth`` report output hold apart, because nothing
+       repairs hold before placement.
+     - ``make pnr``, ``make synth`` (whole top)
+   * - R8-5
+     - A reset that falls one cycle after the output register loaded a
+       record. Removing the reset of the register's ``tuser`` payload
+       leaves the record's class and flags on ``dec_tuser`` through the
+       whole reset, and no test compared the data outputs in reset.
+     - Wrong outputs in reset
+     - Fixed in the testbench. Every test compares every output with its
+       reset value at every clock edge in reset, and mutant row 15 is
+       caught by this check instead of being waived.
+     - ``reset_sweep`` and every reset test (top level)
