@@ -89,7 +89,9 @@ final line with its pass and fail counts.
        tokens retire while the output is stalled, and every credit and
        owed cancel comes back. A record that waits at its tenant's queue
        head with nothing stored behind it leaves exactly once, whether it
-       is sent or dropped for a fault (``lone_head``).
+       is sent or dropped for a fault (``lone_head``). A tenant whose next
+       decision is urgent goes ahead of one whose decision is not, and two
+       urgent tenants alternate (``urgent_first``).
    * - ``test-ref``
      - Model
      - Hand-worked cases of the reference model alone
@@ -343,6 +345,45 @@ final line with its pass and fail counts.
    * - ``throughput_straddle_eight``
      - Top
      - The same with eight tenants of 256 nodes each
+   * - ``throughput_noslot``
+     - Top
+     - Eight tenants without wheel slots, each with 256 nodes in one full
+       row per bank, 100 frames of three 64-byte messages at one beat a
+       cycle: 300 records a tenant against the reference model, every drop
+       counter 0, and the share of cycles with ``dec_tvalid`` high printed
+   * - ``throughput_noslot_seven``
+     - Top
+     - The same with seven tenants, 1,792 nodes a message
+   * - ``throughput_noslot_leaf``
+     - Top
+     - The same with eight tenants whose models hold only depth-0 trees, so
+       that scoring admission and the output alone set the rate
+   * - ``throughput_slot_blocks``
+     - Top
+     - The same as ``throughput_noslot`` with tenant *t* owning slots 4\ *t*
+       to 4\ *t*\ +3 of every bank
+   * - ``share_case_a``
+     - Top
+     - Eight tenants inside their shares, each with 16 trees in one row a
+       bank and every field in the last beat, tenant *t* owning slot *i* of
+       bank *b* when *i* mod 8 = (*t* + *b*) mod 8, bursts of one-message
+       frames: each tenant alone and all eight together, records identical,
+       latency at most 24 and within two cycles of alone. Listed as failing
+       (see the design review, R8-3)
+   * - ``share_case_a_aligned``
+     - Top
+     - The same with tenant *t* owning slot *i* of every bank when *i* mod 8
+       = *t*
+   * - ``share_case_b``
+     - Top
+     - Tenant 0 with 32 trees of depth 3 inside its share, beside seven
+       oversized tenants that subscribe to both types and whose frames close
+       bad half the time, four random model sets a seed: tenant 0's records
+       identical to alone, latency at most 24 and within two cycles of alone
+   * - ``share_case_b_beat``
+     - Top
+     - The same with tenant 0's messages one beat long and 8 or 9 cycles
+       apart
    * - ``onnx-check``
      - Model
      - The reference model's class sums against onnxruntime
