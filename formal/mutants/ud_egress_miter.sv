@@ -75,9 +75,7 @@ module ud_egress_miter
       assume (u_gold.head_q == u_mut.head_q);
       assume (u_gold.store_q == u_mut.store_q);
       assume (u_gold.out_data_q == u_mut.out_data_q);
-`ifndef PAYLOAD_UNDER_VALID
       assume (u_gold.out_user_q == u_mut.out_user_q);
-`endif
       assume (u_gold.out_tenant_q == u_mut.out_tenant_q);
     end
 
@@ -86,15 +84,9 @@ module ud_egress_miter
     assert (gold_credit == mut_credit);
     assert (gold_tvalid == mut_tvalid);
     assert (gold_tlast == mut_tlast);
-`ifdef PAYLOAD_UNDER_VALID
-    assert (!gold_tvalid || (gold_tdata == mut_tdata));
-    assert (!gold_tvalid || (gold_tuser == mut_tuser));
-    assert (!gold_tvalid || (gold_tdest == mut_tdest));
-`else
     assert (gold_tdata == mut_tdata);
     assert (gold_tuser == mut_tuser);
     assert (gold_tdest == mut_tdest);
-`endif
 
     // State, equal or, for the bad-frame ring, equal under rotation
     assert (u_gold.head_valid_q == u_mut.head_valid_q);
@@ -114,11 +106,7 @@ module ud_egress_miter
     assert (u_gold.credit_owed_q == u_mut.credit_owed_q);
     assert (u_gold.credit_q == u_mut.credit_q);
     assert (u_gold.evt_q == u_mut.evt_q);
-`ifdef PAYLOAD_UNDER_VALID
-    assert (!u_gold.out_valid_q || (u_gold.out_user_q == u_mut.out_user_q));
-`else
     assert (u_gold.out_user_q == u_mut.out_user_q);
-`endif
 `ifdef RING_ROTATED
     for (int i = 0; i < 4; i++) begin
       assert (u_gold.bad_valid_q[i] == u_mut.bad_valid_q[2'(i)+ring_shift]);
