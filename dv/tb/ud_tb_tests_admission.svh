@@ -397,9 +397,10 @@
 
   // Tenant 0 has 32 depth-3 trees on little-endian fields, four per bank in one row, and owns
   // slots i with i mod 8 below 2. Tenants 1 to 7 own the other slots (tenant 1 + i mod 7),
-  // subscribe to both types and have 8 or 16 complete trees of depth 3 to 5 in one or two rows
-  // a bank. Tenants 1 to 5 have two tree slots and 6 and 7 one. Frames follow each other with
-  // no idle cycle. With one_beat set, type-0 messages are one beat long and 8 or 9 cycles apart.
+  // subscribe to both types and fill two rows in every bank. Tenants 1 to 5 have two tree slots,
+  // holding a complete depth-5 tree and one of depth 3 to 5 per bank, and 6 and 7 have one slot
+  // with a complete depth-6 tree per bank. Frames follow each other with no idle cycle. With
+  // one_beat set, type-0 messages are one beat long and 8 or 9 cycles apart.
   task share_case_b(bit one_beat);
     int rounds = 4;
     int frames = 120;
@@ -466,23 +467,25 @@
                              row_summary(models[0])));
 
       // Build the others' models
+      // Every bank holds two rows of each, because seven one-row models fit in the seven rows a
+      // bank that tenant 0 leaves per 64-byte message, and then none of them is backlogged.
       for (int t = 1; t < NumTenants; t++) begin
         int slot_lo = (t <= 5) ? 2 + 2 * t : 8 + t;
         int slot_count = (t <= 5) ? 2 : 1;
-        int used = (slot_count == 2 && rng.chance(50)) ? 2 : 1;
         ud_model model = blank_model(t, type0, int'(rng.range(2, 8)));
         model.type_mask = 3;
-        for (int s = slot_lo; s < slot_lo + used; s++)
+        for (int s = slot_lo; s < slot_lo + slot_count; s++)
           for (int bank = 0; bank < NumBanks; bank++) begin
-            ud_tree tree = model.add_tree(8 * s + bank, int'(rng.range(3, 5)), int'(rng.range(
+            int depth = (slot_count == 1) ? 6 : (s == slot_lo) ? 5 : int'(rng.range(3, 5));
+            ud_tree tree = model.add_tree(8 * s + bank, depth, int'(rng.range(
                                           0, 32'(model.nout - 1))));
             full_tree(model, table_, tree, other_features);
           end
         part[t] = '{4 * t, 4 * t + 3, slot_lo, slot_lo + slot_count - 1, 64 * t, 64 * t + 63};
         void'(model.layout(table_, 4 * t, 4 * t + 3, 64 * t, 64 * t + 63, rng));
         for (int bank = 0; bank < NumBanks; bank++)
-          env.log.check(model.row_count[bank] <= 2, $sformatf(
-                        "testbench: tenant %0d bank %0d holds %0d rows, expected one or two", t,
+          env.log.check(model.row_count[bank] == 2, $sformatf(
+                        "testbench: tenant %0d bank %0d holds %0d rows, expected two", t,
                         bank, model.row_count[bank]));
         env.log.info($sformatf("%s: tenant %0d: %0d trees, %0d nodes, %s", name, t,
                                model.trees.size(), model.node_count(), row_summary(model)));
