@@ -111,7 +111,7 @@ test that `make test` runs on seed 1.
 | Isolation with the saturating tenants' frames closing bad (644 cancels) | alone + 2, records identical | 23, 23 and 23 cycles | `dr7_isolation_bad_frame` |
 | Isolation beside forced host row writes under saturation | alone + 2, records identical | 22 and 22 cycles, 280 records identical, row writes answered 258 cycles after their W beat | `host_claim_rows` |
 | Isolation beside forced host leaf writes to a sub-bank read in every cycle | alone + 2, records identical | 22 and 22 cycles, 280 records identical | `host_claim_leaves` |
-| Row writes while every slot owner of the bank uses every cycle with an empty queue | answered within 320 cycles of the W beat, watched tenant alone + 2 | writes answered in 258 to 320 cycles, 512 records identical, 21 cycles against 17 alone (missed, see known issues) | `claim_row_bound` |
+| Row writes while every slot owner of the bank uses every cycle with an empty queue | answered within 320 cycles of the W beat, watched tenant alone + 2 | writes answered in 258 to 320 cycles, 512 records identical, 24 cycles against 17 alone (missed, see known issues) | `claim_row_bound` |
 | Leaf writes while tenants inside their shares read the sub-bank in every cycle | answered within 318 cycles of the W beat, watched tenant alone + 2 | writes answered in 258 to 318 cycles, 512 records identical, 19 cycles against 17 alone | `claim_leaf_bound` |
 | Drops in per-tenant order: bad frames, truncations, a fault and queue overflow under gateway stalls up to 1,511 cycles | records and counted drops a prefix of the subscribed messages at every record and counter poll | 0 order violations in 1,853 polls, 1,818 records and 2,646 drops, totals equal `SUBSCRIBED` | `drop_order` |
 | Isolation of a tenant briefly backlogged by two arrived contexts, beside forced row writes at 16 of 16 phases (R4-1) | alone + 2, records identical | 21, 21 and 22 cycles, 768 records identical | `review_claim_isolation` |
@@ -120,12 +120,21 @@ test that `make test` runs on seed 1.
 | Throughput, four tenants with 512-node models | zero drops | zero drops, 4,800 records | `throughput_four` |
 | Throughput, one tenant with 64 full rows and seven big-endian fields that straddle beats | zero drops | zero drops, 1,200 records, 424 prefix passes | `throughput_straddle` |
 | Throughput, eight tenants with 256-node models and straddling fields | zero drops | zero drops, 9,600 records, 115 prefix passes | `throughput_straddle_eight` |
+| Throughput, eight tenants without wheel slots, 256 nodes each in one full row a bank, 2,400 back-to-back 64-byte messages | zero drops | zero drops, 2,400 records, `dec_tvalid` high in every cycle from the first record to the last | `throughput_noslot` |
+| Throughput, seven such tenants, 1,792 nodes a message | zero drops | zero drops, 2,100 records | `throughput_noslot_seven` |
+| Throughput, eight tenants with depth-0 trees only, so that admission and output set the rate | zero drops | zero drops, 2,400 records, `dec_tvalid` high in every cycle | `throughput_noslot_leaf` |
+| Throughput, eight 256-node tenants owning four consecutive slots of every bank | zero drops | zero drops, 2,400 records | `throughput_slot_blocks` |
+| Isolation, eight tenants inside their shares with every field in the last beat, each owning a different slot in each bank | 24 cycles, alone + 2, records identical | 22 cycles alone, 29 shared, records identical (missed, see known issues) | `share_case_a` |
+| Isolation, the same eight tenants each owning the same slots in every bank | 24 cycles, alone + 2, records identical | 15 to 22 cycles, equal alone and shared, records identical | `share_case_a_aligned` |
+| Isolation, a 32-tree tenant inside its share beside seven oversized tenants that subscribe to every message, four random model sets | 24 cycles, alone + 2, records identical | 16 cycles alone and shared, records identical, none later than alone | `share_case_b` |
+| Isolation, the same with one-beat messages 8 or 9 cycles apart | 24 cycles, alone + 2, records identical | 22 and 22 cycles, records identical, none later than alone | `share_case_b_beat` |
+| Isolation of a tenant briefly backlogged by two arrived contexts, beside seven saturating tenants | records identical, none later than alone | 23 and 23 cycles, 720 records identical, none later than alone | `share_priority` |
 | Fairness, weights 3:3:3:3 and 1:2:3:6, mixed row fill | within 5% of weight over 10,000-message windows | within 0.01% over five windows each | `fairness_equal`, `fairness_weighted` |
 | Overload, 2,048 nodes in 106 rows per message (DR-9) | drops counted, tenant inside its share unchanged | 3,139 of 9,200 dropped and counted, 1,150 records identical to alone | `overload_partial` |
 | Prefix resolution, leading bytes that settle every compare | a beat early | 3 cycles earlier than tied bytes, with two idle cycles before the last beat | `prefix_early` |
 | Model loads and commits under traffic | other tenants unchanged | 1,123 records a tenant identical, worst latency 22 with and without loads | `host_load` |
 | One tenant, random 32-tree model, random messages at line rate | every record matches | 2,122 records matched | `random_line_rate` |
-| Resets of 1, 2 and 5 edges at every cycle offset from a message's last beat to its record, gateway ready and stalled | nothing from before a reset leaves or is counted, an access in the first cycle completes, later traffic decided as the model says | 102 resets, 6,232 checks passed | `reset_sweep` |
+| Resets of 1, 2 and 5 edges at every cycle offset from a message's last beat to its record, gateway ready and stalled | nothing from before a reset leaves or is counted, an access in the first cycle completes, later traffic decided as the model says | 102 resets, every output at its reset value at all 283 edges in reset, 4,613 checks passed | `reset_sweep` |
 | Leaf reads of two tenants outside their leaf ranges in the same cycle and 1 to 3 cycles apart | each violating tenant faulted alone, others' records identical | both tenants latch cause 3 with their own address in every run, 740 checks passed | `fault_leaf_pair` |
 | Reference model against onnxruntime | exact sums | 2,142 vectors equal | `onnx-check` |
 
@@ -396,8 +405,10 @@ probe or by reading the design. Every feature is built.
   is answered within the interface's 320 cycles, but when the slot owners
   of a bank use every one of its cycles, each forced claim moves all of
   their slots one cycle later for good. With four claims in one run the
-  watched tenant reaches 21 cycles against 17 alone, and other tenants 24
-  to 26. A single-port node memory at full use cannot take a write
+  watched tenant reaches 24 cycles against 17 alone, and other tenants 20
+  to 26. Claims in some banks also leave the banks' wheels at different
+  slots, so that tenants inside their shares finish in the same cycle and
+  meet at the output. A single-port node memory at full use cannot take a write
   without taking a cycle from some tenant, so the fit rule of the
   interface asks a tenant inside its share to leave one owned slot of
   each bank without a ready row in every 256 cycles. Restoring the
