@@ -152,13 +152,15 @@ final line with its pass and fail counts.
      - Tree-slot and leaf-range violations fault their tenant alone
    * - ``fault_leaf_pair``
      - Top
-     - Tenants 0 to 2 have the same two-tree model in banks 0 to 2, and in
-       each run two of them read a leaf word past their leaf range, in
-       the same cycle and then one, two and three cycles apart. Each
-       violating tenant latches cause 3 with its own address and counts
-       every later message in ``DROP_FAULT``. The others latch no fault
-       and keep their records bit-identical to a run without the
-       violating tenants.
+     - Tenants 0 to 2 own every slot of banks 0 to 2 and have the same
+       two-tree model shape there, one tree in each leaf sub-bank. In each
+       run two of them key their trees on fields that land in the same
+       beat and then one, two and three beats apart, so that they read a
+       leaf word past their leaf range in the same cycle and then one, two
+       and three cycles apart. Each violating tenant latches cause 3 with
+       its own address and counts every later message in ``DROP_FAULT``.
+       The others latch no fault and keep their records bit-identical to a
+       run without the violating tenants.
    * - ``truncated_reuse``
      - Top
      - A truncated message's late rows never touch the next message
