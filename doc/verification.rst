@@ -681,8 +681,8 @@ The last column of the table names the simulation twin of each job.
        invariants
      - ``ud_cmp_claim_sva`` and the unit's own claim assertions
    * - ``ud_formal_leaf``
-     - ``ud_score``, layout size (two banks of two leaf sub-banks, four
-       scoring jobs)
+     - ``ud_score``, layout size (two banks of two leaf sub-banks, two
+       tenants with two scoring jobs each)
      - A host leaf write loses at most 256 cycles to tenant reads once
        the one-in-64 spacing allows it, and is taken within 316 cycles
        of its request. The claim comes after 254 lost cycles and frees
@@ -691,7 +691,11 @@ The last column of the table names the simulation twin of each job.
        port's idle cycle between two leaf writes. A token reads no leaf,
        is done in the cycle after its admission, and reaches the
        decide output register with its admitted tag, no fire and no
-       fault.
+       fault. A tenant's request is taken exactly when one of its own
+       jobs is idle, and only into that job. One job a cycle enters the
+       adder whenever one is ready, and a tenant's jobs enter it in
+       admission order, checked against the harness's own record of
+       each tenant's elder job.
      - k-induction at depth 8 (yices), with the wait counts tied to the
        spacing and wait counters and each claim cycle tied to the
        sub-bank's reads as strengthening invariants
