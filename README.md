@@ -216,36 +216,31 @@ no wire load, so each load keeps its arrival and slew. On
 `ud_sched_tenant` this gives the same worst slacks as timing the inputs in
 groups of 1,000, in 2 instead of 16 minutes.
 
-| Top | Size | Cells | Setup slack (ps, WC) | Hold slack (ps, BC) | Peak memory | Target |
-|---|---|---|---|---|---|---|
-| `ud_ingress` | full | 74,821 | +621.7 | +40.2 | 0.56 GiB | `make synth` |
-| `ud_sched` | full, eight tenants linked | 599,035 | +173.7 | +19.1 | 3.45 GiB | `make synth` |
-| `ud_sched_tenant` | one of eight | 67,295 | +88.1 | +36.9 | 0.63 GiB | `make synth` |
-| `ud_cmp` | full, eight banks linked | 943,219 | +621.3 | +30.8 | 4.58 GiB | `make synth` |
-| `ud_cmp_bank` | one of eight | 117,902 | +715.9 | +30.8 | 0.80 GiB | `make synth` |
-| `ud_leafvec` | full | 222,759 | +987.7 | +36.0 | 1.51 GiB | `make synth` |
-| `ud_score` | full | 88,774 | +148.5 | +35.1 | 0.64 GiB | `make synth` (unit alone) |
-| `ud_decide` | full | 5,341 | +480.3 | +48.8 | 0.27 GiB | `make synth` |
-| `ud_egress` | full | 116,035 | +45.2 | +36.5 | 0.72 GiB | `make synth` |
-| `ud_regs` | full | 126,709 | +633.2 | +36.9 | 0.87 GiB | `make synth` |
-| `ud_top` | full, eight units linked | 2,175,928 | +293.7 | +19.1 | 8.51 GiB | `make synth` |
+| Top | Size | Cells | Setup slack (ps, WC) | Hold slack (ps, BC) | Output hold slack (ps, BC, reported only) | Peak memory | Target |
+|---|---|---|---|---|---|---|---|
+| `ud_ingress` | full | 74,821 | +621.7 | +40.2 | -89.5 | 0.56 GiB | `make synth` |
+| `ud_sched` | full, eight tenants linked | 609,064 | +217.1 | +19.1 | -89.5 | 3.45 GiB | `make synth` |
+| `ud_sched_tenant` | one of eight | 68,681 | +130.2 | +36.9 | -88.1 | 0.63 GiB | `make synth` |
+| `ud_cmp` | full, eight banks linked | 943,219 | +621.3 | +30.8 | -89.5 | 4.58 GiB | `make synth` |
+| `ud_cmp_bank` | one of eight | 117,902 | +715.9 | +30.8 | -89.5 | 0.80 GiB | `make synth` |
+| `ud_leafvec` | full | 222,759 | +987.7 | +36.0 | -89.5 | 1.51 GiB | `make synth` |
+| `ud_score` | full | 223,054 | +142.2 | +34.9 | -89.5 | 1.29 GiB | `make synth` |
+| `ud_decide` | full | 5,341 | +480.3 | +48.8 | -84.5 | 0.27 GiB | `make synth` |
+| `ud_egress` | full | 118,323 | +60.7 | +36.2 | -89.5 | 0.73 GiB | `make synth` |
+| `ud_regs` | full | 126,709 | +633.2 | +36.9 | -89.5 | 0.88 GiB | `make synth` |
+| `ud_top` | full, eight units linked | TOP_CELLS | TOP_SETUP | TOP_HOLD | TOP_OUT | TOP_MEM | `make synth` |
 
 Cells are leaf instances after repair, RAM macros included, as OpenSTA
 counts them. Every row comes from one `make synth` run on this build's
-final RTL (`syn/synth.sh` with the arguments and in the order that
-`make synth` gives it: the bank and the tenant, then the units, then the
-top). In that run the whole top's timing at WC stopped at the memory
-limit that `syn/synth.sh` then had, 8 GiB. The limit is now 14 GiB, and
-the top was timed again alone with the same arguments, on the unit
-netlists of the same run. The release changed `ud_score` after that run
-(the leaf-fault report), so its row comes from `syn/synth.sh` run on
-`ud_score` alone with the arguments that `make synth` gives it, and the
-whole-top row is of the `ud_score` before the change. The change adds
-registers and logic inside `ud_score` only, and its ports are driven and
-loaded as before (the fault output still comes straight from a flop), but
-the whole top has not been timed again with it. The worst path of the
-new `ud_score` run goes from the job tags to the scoring-ready output,
-outside the new logic.
+final RTL (`SYNTH_JOBS=2`). The output hold slack is that of a flop that
+drives an output port directly, with ideal clocks and no hold repair,
+against the -128 ps minimum output delay, and the layouts repair it (see
+Layout). Per-tenant scoring jobs took `ud_score` from 88,774 to 223,054
+cells, nearly all of it the per-job partial sums of the eight leaf banks,
+and its worst path now runs from the descriptor inputs through the
+adder-entry read of the base scores. The worst path of `ud_sched` starts
+at a registered ingress input, and the unit went from +173.7 to +217.1 ps
+with the one-a-cycle admission pick gone.
 
 The inputs of `ud_sched` that come straight from flops of the sending
 unit take a registered input budget of 500 ps (the ingress record from
@@ -257,7 +252,7 @@ inverters or buffers at most, and arrives within 400 ps. This build's
 timing round took the row-window fault flag off the model-setting path
 (the row window checks the feature mask registered in the cycle of the
 row read), drove the model settings of `ud_regs` from their own flops,
-kept the overflow hold of the drop order off the admission pick, and
+kept the overflow hold of the drop order off the scoring request, and
 replaced the chained increments that counted a context's passes in
 flight with one population count per context, which took `ud_sched`
 from -64.7 ps to +173.7 ps in this build's runs.
@@ -273,21 +268,19 @@ windows from 25,504 to 14,304 gates. This build's three-row windows take
 |---|---|---|
 | `ud_cmp` (eight banks) | 749,943 | lanes with their field muxes 353,536, bank logic 186,728, vector muxes 138,240, leaf masks 67,328 |
 | `ud_sched`, before the row-table change | 747,661 | eight tenants 707,480 (each 88,435: row windows 25,504, queue 10,710), bank arbiters 19,288, row tables 10,212 |
-| `ud_sched`, previous build | 732,687 | eight tenants 685,632 (each 85,704: row windows 14,960, queue 10,789, issue 9,237), bank arbiters 19,512, row tables 10,212 |
-| `ud_sched`, this build | 722,812 | eight tenants 675,408 (each 84,426: contexts 40,048, row windows 14,896, queue 10,574, issue 9,266), bank arbiters 19,328, row tables 10,212 |
+| `ud_sched`, this build | 718,719 | eight tenants 674,896 (each 84,362: contexts 39,984, row windows 14,896, queue 10,522, issue 9,237), bank arbiters 19,328, row tables 10,212 |
 | `ud_leafvec` | 408,784 | leaf-vector flops and merge 405,856, finders 2,928 |
 | `ud_regs` | 106,213 | eight tenants 82,000, global registers 17,414, load port 5,834 |
 | `ud_ingress` | 71,597 | field extractors 41,280, parser 30,317 |
-| `ud_egress` | 80,040 | queues, arbiter and retirement 49,928, cancels and their finders 30,112 |
-| `ud_score` | 68,035 | leaf banks 31,228, control 26,584, sums 10,223 |
+| `ud_egress` | 80,304 | queues and retirement 49,441, cancels and their finders 30,112, arbiter 751 |
+| `ud_score` | 220,277 | control and job state 104,192, leaf banks with per-job partial sums 97,724, sums 10,223, leaf fault report 4,283, job ranking 3,855 |
 | `ud_decide` | 5,788 | control 2,677, top-two halves 2,074, merge 1,037 |
 
-Each row comes from the `make synth` runs in the table above, except the
-scheduler's rows of earlier builds, which come from the same script on
-those builds. The egress grew because every output-queue entry now holds
-a drop token's cause and its 32-bit overflow gap. In mapped cells the
-scheduler went from 621,507 before the row-table change to 594,090 after
-it, and is 599,035 in this build.
+Each row comes from the `make synth` run in the table above, except the
+scheduler's row before the row-table change, which comes from the same
+script on that build. In mapped cells the scheduler went from 621,507
+before the row-table change to 594,090 after it, and is 609,064 in this
+build.
 
 ## Layout
 
@@ -385,10 +378,9 @@ check fails in every cycle, which was tried on an earlier netlist.
 Each line is a target not met, or a weakness found by a test, a proof, a
 probe or by reading the design. Every feature is built.
 
-- Timing: every unit and the whole top meet 2.56 ns in `make synth`, but
-  `ud_egress` only by 45.2 ps, because every output-queue entry now
-  carries a 32-bit overflow gap. Its layout at the layout size meets the
-  clock by 367.1 ps.
+- Timing: every unit meets 2.56 ns in `make synth`, but `ud_egress` only
+  by 60.7 ps, because every output-queue entry carries a 32-bit overflow
+  gap.
 - Layout: `make pnr` has passed on the release RTL for `ud_egress`, `ud_regs`,
   `ud_ingress`, `ud_decide` and `ud_leafvec` (see Layout). `ud_sched`,
   `ud_cmp` and `ud_score` have no passing layout of the release RTL,
@@ -401,6 +393,16 @@ probe or by reading the design. Every feature is built.
   timed alone afterwards (+148.5 ps). The whole top was not timed again.
 - CI time on two cores has not been measured whole. It is estimated from
   CPU time at 92 to 100 minutes or more on two idle cores.
+- Isolation of tenants whose slots differ between banks (`share_case_a`):
+  eight tenants that meet the other fit conditions, each owning one slot
+  in eight of every bank but a different slot in each bank, finish every
+  message in the same cycle. Their eight records are ready together, and
+  the output sends one a cycle, so each tenant reaches 29 cycles against
+  22 alone, with identical records. No arbitration fixes this at one
+  record a cycle, so the fit rule asks a tenant inside its share to own
+  the same slots in every bank (`share_case_a_aligned` meets both
+  targets). Forced row claims can leave the banks' wheels at different
+  slots, with the same effect.
 - Isolation under forced row writes (`claim_row_bound`): every row write
   is answered within the interface's 320 cycles, but when the slot owners
   of a bank use every one of its cycles, each forced claim moves all of
