@@ -50,9 +50,8 @@ export POST_FINAL_REPORT_TCL = $(UD_SYN_DIR)/pnr_report.tcl
 export PDN_TCL = $(UD_SYN_DIR)/pdn.tcl
 
 # Repair hold with a 30 ps margin on the units listed. Their outputs come straight from
-# flops under a short clock tree, and detailed routing left fast-corner hold at such an
-# output below zero after a repair without margin (ud_decide, -3.5 ps) and with a
-# 10 ps margin (-1.4 ps).
+# flops under a short clock tree, and the fast-corner hold slack of such an output drops
+# by more than 10 ps from the repair after global routing to the final timing.
 UD_HOLD_MARGIN_UNITS = ud_decide
 ifneq ($(filter $(UD_UNIT),$(UD_HOLD_MARGIN_UNITS)),)
 export HOLD_SLACK_MARGIN = 30
