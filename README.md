@@ -228,7 +228,7 @@ groups of 1,000, in 2 instead of 16 minutes.
 | `ud_decide` | full | 5,341 | +480.3 | +48.8 | -84.5 | 0.27 GiB | `make synth` |
 | `ud_egress` | full | 118,323 | +60.7 | +36.2 | -89.5 | 0.73 GiB | `make synth` |
 | `ud_regs` | full | 126,709 | +633.2 | +36.9 | -89.5 | 0.88 GiB | `make synth` |
-| `ud_top` | full, eight units linked | TOP_CELLS | TOP_SETUP | TOP_HOLD | TOP_OUT | TOP_MEM | `make synth` |
+| `ud_top` | full, eight units linked | 2,323,291 | +371.7 | +19.1 | -89.5 | 9.02 GiB | `make synth` |
 
 Cells are leaf instances after repair, RAM macros included, as OpenSTA
 counts them. Every row comes from one `make synth` run on this build's
@@ -320,40 +320,31 @@ After the flow, `syn/pnr_check.py` prints each unit's figures from the
 flow's reports and fails on a missing report or figure, an unrouted net,
 a router DRC violation, or a negative slack or TNS at either corner.
 
-The table gives every unit that has passed every check of `make pnr`,
-with the RTL it laid out. `ud_egress` and `ud_regs` ran on the release
-RTL. Their flows were stopped by mistake during the detailed route, the
-router processes ran on to the end of the step, and `make pnr` was run
-again on the same folder, where it took the routed database and ran the
-remaining steps, so `syn/pnr.sh` wrote their status and
-`syn/pnr_check.py` read their reports as usual. The layout of `ud_sched` on the release RTL was killed for memory in its
-detailed route, was resumed the same way from its global route, and was
-stopped unfinished when this build's time ran out. `ud_ingress`,
-`ud_decide` and `ud_leafvec` ran on earlier builds whose RTL of these
-units is the release RTL. `ud_cmp` and `ud_score` have no layout of the
-release RTL. Their runs on it were killed for memory. `ud_cmp`'s second run was
-killed again in its detailed route, and `ud_score`'s second run was
-stopped unfinished in its global route when this build's time ran out. The rows of `ud_sched` and `ud_cmp` are of earlier
-builds, whose status files were written by hand after the flow exited
-0, and are kept for reference only. No run used a hold margin or a change to the flow.
-An earlier layout of `ud_sched` with a hold margin of 20 ps stopped in
-the clock-tree step at the resizer's buffer limit after 4,700 hold
-buffers, on input-to-register paths whose 5% minimum input delay is
-short of the clock tree's latency, so the flow has no margin.
+The table gives every unit's layout of this build's RTL and constraints
+from `make pnr`, whose status `syn/pnr.sh` wrote after the flow exited 0,
+and whose figures `syn/pnr_check.py` read from the flow's reports. The
+flow repairs hold after clock tree synthesis and again after global
+routing, with no margin except for `ud_decide`. Its outputs come straight
+from flops under a short clock tree, and their fast-corner hold slack
+fell by more than the repair's margin between global routing and the
+final timing (-3.5 ps with no margin, -1.4 ps with 10 ps), so it is laid
+out with a hold margin of 30 ps (`syn/config.mk`).
 
-| Unit | RTL | Cells | Cell area (µm²) | Macros | Utilization | WC setup (ps) | BC hold (ps) | WC hold (ps) | Route DRC | Unrouted nets | Run time | Peak memory |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `ud_ingress` | release | 11,216 | 1,343 | 0 | 36.0% | +607.0 | +43.7 | +33.7 | 0 | 0 | 114 min of steps, 2 threads | 4.31 GiB |
-| `ud_decide` | release | 5,564 | 655 | 0 | 37.1% | +536.4 | +44.0 | +31.5 | 0 | 0 | 39 min of steps, 2 threads | 3.63 GiB |
-| `ud_sched` | earlier build | 25,900 | 3,204 | 16 (1,634 µm²) | 38.9% | +280.1 | +9.6 | +48.8 | 0 | 0 | 98 min of steps, 4 threads | 9.75 GiB |
-| `ud_cmp` | earlier build | 11,658 | 1,260 | 8 (545 µm²) | 37.7% | +758.9 | +18.1 | +39.0 | 0 | 0 | 54 min of steps, 2 to 3 threads | 4.3 GiB |
-| `ud_leafvec` | release | 8,430 | 1,146 | 0 | 38.5% | +1,034.3 | +37.5 | +16.8 | 0 | 0 | 45 min of steps, 3 threads | 3.58 GiB |
-| `ud_egress` | release | 15,222 | 2,180 | 0 | 37.6% | +367.1 | +28.3 | +35.3 | 0 | 0 | 139 min of steps, 2 threads | 5.39 GiB |
-| `ud_regs` | release | 19,903 | 2,479 | 0 | 40.7% | +719.9 | +37.5 | +38.3 | 0 | 0 | 152 min of steps, 2 threads | 6.14 GiB |
+| Unit | Cells | Cell area (µm²) | Macros | Utilization | WC setup (ps) | BC hold (ps) | WC hold (ps) | Route DRC | Unrouted nets | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `ud_ingress` | 11,216 | 1,343 | 0 | 36.0% | +607.0 | +3.8 | +33.7 | 0 | 0 | 62 min, 2 threads | 4.17 GiB |
+| `ud_decide` | 5,934 | 682 | 0 | 38.7% | +534.7 | +20.3 | +36.7 | 0 | 0 | 15 min, 2 threads | 2.38 GiB |
+| `ud_sched` | SCHED_ROW |
+| `ud_cmp` | 11,613 | 1,255 | 8 (545 µm²) | 37.6% | +712.2 | +12.7 | +20.2 | 0 | 0 | 63 min, 2 threads | 4.33 GiB |
+| `ud_leafvec` | 8,430 | 1,146 | 0 | 38.5% | +1,034.3 | +8.3 | +16.8 | 0 | 0 | 32 min, 2 threads | 3.41 GiB |
+| `ud_score` | 23,137 | 2,999 | 8 (1,405 µm²) | 37.9% | +411.6 | +34.0 | +64.4 | 0 | 0 | 98 min, 2 threads | 8.3 GiB |
+| `ud_egress` | 15,733 | 2,220 | 0 | 37.4% | +436.1 | +0.0 | +0.0 | 0 | 0 | 65 min, 2 threads | 5.46 GiB |
+| `ud_regs` | 19,919 | 2,481 | 0 | 40.7% | +710.3 | +21.1 | +29.3 | 0 | 0 | 65 min, 2 threads | 6.25 GiB |
 
-The run time is the sum of the flow's steps on a busy machine, and the
-peak memory is that of the detailed router, so `make pnr` runs one flow
-at a time by default.
+The run time is the flow's wall time, with three flows of two threads
+each sharing the machine with tests and synthesis. The peak memory is
+that of the detailed router, so `make pnr` runs one flow at a time by
+default.
 
 `make gates` synthesizes the top at the layout size in the flow and
 checks its netlist twice. The smoke test runs in Verilator with the
@@ -381,16 +372,13 @@ probe or by reading the design. Every feature is built.
 - Timing: every unit meets 2.56 ns in `make synth`, but `ud_egress` only
   by 60.7 ps, because every output-queue entry carries a 32-bit overflow
   gap.
-- Layout: `make pnr` has passed on the release RTL for `ud_egress`, `ud_regs`,
-  `ud_ingress`, `ud_decide` and `ud_leafvec` (see Layout). `ud_sched`,
-  `ud_cmp` and `ud_score` have no passing layout of the release RTL,
-  because their runs in this build were killed for memory, while the
-  tests, a second CI run and other layouts shared the machine, and the
-  runs started again did not finish in time. Fast-corner hold slack is 9.6 to 45 ps, with no
-  margin in the flow.
-- Timing sign-off: the whole-top run of `make synth` is of the RTL
-  before the leaf-fault change in `ud_score`, which was synthesized and
-  timed alone afterwards (+148.5 ps). The whole top was not timed again.
+- Layout: fast-corner hold slack at the unit outputs is small after
+  layout, because every output must now hold 128 ps after the edge:
+  +0.0 ps for `ud_egress` and +3.8 ps for `ud_ingress`. `ud_decide`, the
+  smallest unit with the shortest clock tree, misses by 1.4 to 3.5 ps
+  without a margin and is laid out with a 30 ps hold margin. The budget
+  takes no account of the clock tree that joins the units at the top,
+  which is not built here. SCHED_LAYOUT_NOTE
 - CI time on two cores has not been measured whole. It is estimated from
   CPU time at 92 to 100 minutes or more on two idle cores.
 - Isolation of tenants whose slots differ between banks (`share_case_a`):
