@@ -334,7 +334,7 @@ out with a hold margin of 30 ps (`syn/config.mk`).
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `ud_ingress` | 11,216 | 1,343 | 0 | 36.0% | +607.0 | +3.8 | +33.7 | 0 | 0 | 62 min, 2 threads | 4.17 GiB |
 | `ud_decide` | 5,934 | 682 | 0 | 38.7% | +534.7 | +20.3 | +36.7 | 0 | 0 | 15 min, 2 threads | 2.38 GiB |
-| `ud_sched` | SCHED_ROW |
+| `ud_sched` | 26,291 | 3,251 | 16 (1,634 µm²) | 38.9% | +436.2 | +9.1 | +54.8 | 0 | 0 | 115 min, 2 threads | 9.1 GiB |
 | `ud_cmp` | 11,613 | 1,255 | 8 (545 µm²) | 37.6% | +712.2 | +12.7 | +20.2 | 0 | 0 | 63 min, 2 threads | 4.33 GiB |
 | `ud_leafvec` | 8,430 | 1,146 | 0 | 38.5% | +1,034.3 | +8.3 | +16.8 | 0 | 0 | 32 min, 2 threads | 3.41 GiB |
 | `ud_score` | 23,137 | 2,999 | 8 (1,405 µm²) | 37.9% | +411.6 | +34.0 | +64.4 | 0 | 0 | 98 min, 2 threads | 8.3 GiB |
@@ -378,7 +378,7 @@ probe or by reading the design. Every feature is built.
   smallest unit with the shortest clock tree, misses by 1.4 to 3.5 ps
   without a margin and is laid out with a 30 ps hold margin. The budget
   takes no account of the clock tree that joins the units at the top,
-  which is not built here. SCHED_LAYOUT_NOTE
+  which is not built here.
 - CI time on two cores has not been measured whole. It is estimated from
   CPU time at 92 to 100 minutes or more on two idle cores.
 - Isolation of tenants whose slots differ between banks (`share_case_a`):
