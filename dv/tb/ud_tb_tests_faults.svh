@@ -1,7 +1,7 @@
   // Leaf fault tests, included in the test class
 
   // Partitions of the leaf fault tests: rows, tree slots, leaf words, and the bank of the trees
-  localparam int LeafPairPart[NumTenants][7] = '{
+  localparam int LeafPairPart[8][7] = '{
       '{0, 3, 0, 3, 0, 63, 0},
       '{4, 7, 4, 7, 64, 127, 1},
       '{8, 11, 8, 11, 128, 191, 2},
