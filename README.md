@@ -87,13 +87,11 @@ and `make gates` run outside CI.
 
 ## Release status
 
-This build is not yet release 1.0. Every feature is in, and no data
-corruption or hang is known. Drops retire in per-tenant order with the
-records, every host table write has a hard bound at the load port, and a
-leaf fault of every tenant now reaches its registers. What is missing is
-part of the layout: `ud_sched`, `ud_cmp` and `ud_score` have not passed
-`make pnr` on the release RTL. The figures not met are listed under
-known issues.
+This build is release 1.0. Every feature is in, and no data corruption
+or hang is known. Every unit has passed `make pnr` on this build's RTL
+and constraints, every unit and the whole top meet 2.56 ns in
+`make synth`, and `make gates` passed on the layout-size netlist. The
+targets not met are listed under known issues.
 
 ## Measured results
 
@@ -138,43 +136,35 @@ test that `make test` runs on seed 1.
 | Leaf reads of two tenants outside their leaf ranges in the same cycle and 1 to 3 cycles apart | each violating tenant faulted alone, others' records identical | both tenants latch cause 3 with their own address in every run, 740 checks passed | `fault_leaf_pair` |
 | Reference model against onnxruntime | exact sums | 2,142 vectors equal | `onnx-check` |
 
-The last clean-clone run of `.ci/run` (empty HOME) on eight cores, on
-this build's final RTL and tests, shared the machine with three to five
-layouts, a second CI run pinned to two cores and test builds. It ran
-lint in 112 s, test in 2,428 s, elab in 193 s and formal in 817 s.
-Its `make test` ended with `560 passed, 3 failed`, the three being the
+A clean-clone run of `.ci/run` (empty HOME, pinned to four cores with
+`taskset`) on this build's RTL and tests shared the machine with three
+layouts and `make synth`. It ran lint in 134 s and test in 1,575 s. Its
+`make test` ended with `569 passed, 3 failed`, the three being the
 listed known issues `bubble_one_beat`, `claim_row_bound` and
-`share_priority`, over 56 top-level test runs, the unit, model and
-output-bench suites, and the onnxruntime check. Its `make coverage`
-failed in 6 s, because the test plan named the new leaf-fault cover
-point after one of its two covers. The point is now `cp_leaf_fault`, and
-`scripts/coverage_report.py` on that run's data then passed. Its `make mutants` passed in 2,648 s:
-of the 30 rows, 27 were killed (rows 3, 13 and 40 among them), the
-waived rows 2 and 15 survived, and row 7 survived as a listed known
-issue. The whole run took 6,234 s. Formal took 817 s against 1,694 s in the previous build, because its
-jobs now run in parallel. On two cores the run has not been
-measured whole. A clean-clone run pinned to two cores of this shared
-machine (`taskset`) took 139 s for lint and 3,717 s for test (4,599 s of
-CPU), and its elab was stopped by the kernel for lack of memory. From
-the CPU time of each stage, the whole run needs about 11,000 to 12,000 s
-of CPU, so at least 92 to 100 minutes on two idle cores. That is inside
-CI's two hours, but it is an estimate, not a measurement.
+`share_case_a`, over 64 top-level test runs, the unit, model and
+output-bench suites, and the onnxruntime check. The kernel then stopped
+its `make elab` for lack of memory, and the run was stopped when its
+`make coverage` had printed its pass, to keep memory for the layouts. On
+the same RTL, `make elab` (456,725 cells, every check passed) and
+`make formal` (15 of 15 jobs, 450 s for the longest) passed in the
+working tree, and `make mutants` passed in 842 s on the CI run's clone
+with four mutants at a time. The whole `.ci/run` was not run again after
+that, so its total time on this build was not measured, nor was it
+measured on two cores. The previous build's clean-clone run pinned to
+two cores took 139 s for lint and 3,717 s for test, and its CPU time
+put the whole run at 92 to 100 minutes or more on two idle cores.
 
-`make coverage` measured 99.0% of RTL lines (2,195 of 2,218) and 98.2% of
-branches (1,358 of 1,383) as Verilator counts them, and every one of the
+`make coverage` measured 99.0% of RTL lines (2,229 of 2,252) and 98.3% of
+branches (1,376 of 1,400) as Verilator counts them, and every one of the
 53 cover properties of the test plan's cover points was hit, with no
 waiver. `make formal` runs 15 SymbiYosys jobs (see the test plan), and
 all 15 pass. `make mutants` runs the 30 planted faults of
-`dv/mutants/mutants.tsv`. Row 13 is now caught by the egress bench's
-`lone_head` case, row 40 by `reset_sweep`, and row 3 by the scheduler
-bench's `fault_idle_late_latch` case. All three were killed in the CI run
-above. Row 7 is listed in
-`dv/mutants/survivors.txt` (see known issues). Row 15 is caught by
-`reset_sweep`, whose check of every output in reset sees the last
-record's class and flags on `dec_tuser`. It was killed by
-`make mutants IDS=15`, outside the CI run above. The waived row 2 is
-proved equivalent at the reduced size only, because the full-size miter
-did not finish in an hour.
+`dv/mutants/mutants.tsv`. In the run above 28 were killed, the waived
+row 2 survived, and row 7 survived as a listed known issue (see known
+issues). Row 15 is caught by `reset_sweep`, whose check of every output
+in reset sees the last record's class and flags on `dec_tuser`. The
+waived row 2 is proved equivalent at the reduced size only, because the
+full-size miter did not finish in an hour.
 
 ## Synthesis
 
@@ -292,7 +282,7 @@ microarchitecture from the one configuration struct, with two banks of
 four rows of four lanes, four tree slots, two tenants with two contexts
 and an eight-entry queue each, four message types of four fields, eight
 classes, 64 leaf words and four output records. At that size the flow's
-synthesis maps the whole top to 101,463 cells (`make gates`), which is
+synthesis maps the whole top to 95,734 cells (`make gates`), which is
 why it is not laid out whole. Smaller tree-slot, class, queue or output
 counts would need width changes in several units, which were not made.
 At the layout size every address and field is packed by its counts:
@@ -357,8 +347,8 @@ response and `irq` to be known from the first clock edge in reset to 64
 cycles after it. The fakeram and fakeregfile macros use the models in
 `dv/gates` in both runs.
 
-`make gates` passed on the release RTL, whose layout-size netlist has
-101,463 cells. The smoke test matched its 8 records, and the reset check
+`make gates` passed on this build's RTL, whose layout-size netlist has
+95,734 cells. The smoke test matched its 8 records, and the reset check
 found every control output known in each checked cycle. The testbench's
 net probe is left out of the gate-level build, because the netlist has
 no inter-unit nets. With the reset held high instead, the same reset
@@ -379,8 +369,9 @@ probe or by reading the design. Every feature is built.
   without a margin and is laid out with a 30 ps hold margin. The budget
   takes no account of the clock tree that joins the units at the top,
   which is not built here.
-- CI time on two cores has not been measured whole. It is estimated from
-  CPU time at 92 to 100 minutes or more on two idle cores.
+- CI time: the whole `.ci/run` of this build was not measured in one
+  run, and it has not been measured on two cores. From the previous
+  build's CPU time it needs 92 to 100 minutes or more on two idle cores.
 - Isolation of tenants whose slots differ between banks (`share_case_a`):
   eight tenants that meet the other fit conditions, each owning one slot
   in eight of every bank but a different slot in each bank, finish every
