@@ -83,6 +83,8 @@ class ud_tb_tests;
       "share_case_a_aligned": test_share_case_a_aligned();
       "share_case_b": test_share_case_b();
       "share_case_b_beat": test_share_case_b_beat();
+      "share_oversized_beat": test_share_oversized_beat();
+      "claim_wheel_step": test_claim_wheel_step();
       default: env.log.error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1211,4 +1213,6 @@ class ud_tb_tests;
   `include "ud_tb_tests_reset.svh"
   `include "ud_tb_tests_faults.svh"
   `include "ud_tb_tests_admission.svh"
+  `include "ud_tb_tests_oversized.svh"
+  `include "ud_tb_tests_wheel.svh"
 endclass
