@@ -48,6 +48,7 @@ module ud_formal_bank
       .backlogged_i  (backlogged_i),
       .weight_i      (weight_i),
       .hold_i        (hold_i),
+      .wheel_hold_i  (hold_i),
       .grant_o       (grant),
       .grant_tenant_o(grant_tenant),
       .grant_prefix_o(grant_prefix),

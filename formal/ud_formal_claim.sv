@@ -62,6 +62,7 @@ module ud_formal_claim
       .backlogged_i  (backlogged_i),
       .weight_i      (weight_i),
       .hold_i        (host_claim),
+      .wheel_hold_i  (host_claim),
       .grant_o       (grant),
       .grant_tenant_o(grant_tenant),
       .grant_prefix_o(grant_prefix),

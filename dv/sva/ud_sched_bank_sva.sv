@@ -10,6 +10,7 @@ module ud_sched_bank_sva
     input logic           [NumTenants-1:0] prefix_ready_i,
     input logic           [NumTenants-1:0] backlogged_i,
     input logic                            hold_i,
+    input logic                            wheel_hold_i,
     input logic                            grant_o,
     input logic           [   TenantW-1:0] grant_tenant_o,
     input logic                            grant_prefix_o,
@@ -24,7 +25,7 @@ module ud_sched_bank_sva
   logic      [NumTenants-1:0] backlogged;
   ud_wheel_t                  slot;
 
-  // Follow the wheel from slot 0 after reset, standing still in claimed cycles
+  // Follow the wheel from slot 0 after reset, standing still in cycles that any bank's claim takes
   always_comb begin
     owned = '0;
     for (int i = 0; i < WheelSlots; i++) begin
@@ -39,7 +40,7 @@ module ud_sched_bank_sva
       position_q <= '0;
       owned_q    <= '0;
     end else begin
-      if (!hold_i) begin
+      if (!wheel_hold_i) begin
         position_q <= position_q + 1'b1;
       end
       owned_q <= owned;
@@ -99,6 +100,7 @@ bind ud_sched_bank ud_sched_bank_sva u_sched_bank_sva (
     .prefix_ready_i(prefix_ready_i),
     .backlogged_i  (backlogged_i),
     .hold_i        (hold_i),
+    .wheel_hold_i  (wheel_hold_i),
     .grant_o       (grant_o),
     .grant_tenant_o(grant_tenant_o),
     .grant_prefix_o(grant_prefix_o),

@@ -71,6 +71,7 @@ module ud_sched
   logic [NumTenants-1:0] queued;
   logic [NumBanks-1:0][NumTenants-1:0] bank_has_slot;
   logic [NumTenants-1:0] reserved;
+  logic wheel_hold;
   logic [NumTenants-1:0][NumBanks-1:0] granted;
   logic [NumTenants-1:0][NumBanks-1:0] granted_prefix;
   logic [NumTenants-1:0][NumBanks-1:0] issued;
@@ -190,9 +191,11 @@ module ud_sched
     );
   end
 
-  assign queued_o = queued;
+  assign queued_o   = queued;
 
   // Bank arbiters and grant registers
+  assign wheel_hold = host_claim_i != '0;
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic [NumTenants-1:0] bank_ready;
     logic [NumTenants-1:0] bank_prefix_ready;
@@ -203,7 +206,7 @@ module ud_sched
       assign bank_prefix_ready[t] = prefix_ready[t][b];
     end
 
-    // A host claim takes the bank for one cycle and holds its wheel
+    // A host claim takes the bank for one cycle and holds every wheel
     ud_sched_bank u_bank (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -213,6 +216,7 @@ module ud_sched
         .backlogged_i  (backlogged_o),
         .weight_i      (weight),
         .hold_i        (host_claim_i[b]),
+        .wheel_hold_i  (wheel_hold),
         .grant_o       (bank_grant[b]),
         .grant_tenant_o(bank_tenant[b]),
         .grant_prefix_o(bank_prefix[b]),
@@ -455,6 +459,13 @@ module ud_sched
     end
     return (mask & ~have) == '0;
   endfunction
+
+  for (genvar b = 1; b < NumBanks; b++) begin : g_check_phase
+    a_wheels_in_step :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_bank[b].u_bank.wheel_pos_q == g_bank[0].u_bank.wheel_pos_q)
+    else $error("ud_sched: wheel of bank %0d out of step with bank 0", b);
+  end
 
   for (genvar t = 0; t < NumTenants; t++) begin : g_check_score
     a_score_tenant :

@@ -11,6 +11,7 @@ module ud_sched_bank
     input  logic           [NumTenants-1:0]              backlogged_i,
     input  logic           [NumTenants-1:0][WeightW-1:0] weight_i,
     input  logic                                         hold_i,
+    input  logic                                         wheel_hold_i,
     output logic                                         grant_o,
     output logic           [   TenantW-1:0]              grant_tenant_o,
     output logic                                         grant_prefix_o,
@@ -130,14 +131,15 @@ module ud_sched_bank
   assign grant_prefix_o = kind == GrantPrefix;
   assign has_slot_o = has_slot_q;
 
-  // Advance the wheel and track which tenants own slots. The wheel stands still in a claimed
-  // cycle, so every tenant's slots move one cycle later and none is lost to the claim.
+  // Advance the wheel and track which tenants own slots. Every bank's wheel stands still in a
+  // cycle that any bank gives to a host claim, so the wheels stay in step and every tenant's slots
+  // move one cycle later together.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wheel_pos_q <= '0;
       has_slot_q  <= '0;
     end else begin
-      if (!hold_i) begin
+      if (!wheel_hold_i) begin
         wheel_pos_q <= wheel_pos_q + 1'b1;
       end
       has_slot_q <= has_slot;
@@ -184,13 +186,17 @@ module ud_sched_bank
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !grant_o)
   else $error("ud_sched_bank: grant in a claimed cycle");
 
+  a_hold_keeps_deficits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |=> $stable(deficit_q))
+  else $error("ud_sched_bank: deficits moved in a claimed cycle");
+
   a_hold_keeps_wheel :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |=> $stable(
-      wheel_pos_q
-  ) && $stable(
-      deficit_q
-  ))
-  else $error("ud_sched_bank: wheel or deficits moved in a claimed cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wheel_hold_i |=> $stable(wheel_pos_q))
+  else $error("ud_sched_bank: wheel moved in a claimed cycle");
+
+  a_hold_in_wheel_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> wheel_hold_i)
+  else $error("ud_sched_bank: own claim without the wheel hold");
 
   a_owner_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
