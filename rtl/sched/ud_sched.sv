@@ -71,6 +71,7 @@ module ud_sched
   logic [NumTenants-1:0] queued;
   logic [NumBanks-1:0][NumTenants-1:0] bank_has_slot;
   logic [NumTenants-1:0] reserved;
+  logic [NumTenants-1:0][1:0] fit;
   logic wheel_hold;
   logic [NumTenants-1:0][NumBanks-1:0] granted;
   logic [NumTenants-1:0][NumBanks-1:0] granted_prefix;
@@ -319,14 +320,23 @@ module ud_sched
     end
   end
 
-  // Offer every tenant's oldest finished context to scoring on its own request. It is urgent while
-  // the tenant owns wheel slots and its queue is empty, because a tenant without slots has no
-  // latency to protect.
+  // Check which models fit their tenants' wheel slots
+  ud_sched_fit u_fit (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .wheel_i(wheel_i),
+      .desc_i (desc_i),
+      .fit_o  (fit)
+  );
+
+  // Offer every tenant's oldest finished context to scoring on its own request. It is urgent only
+  // while the tenant owns wheel slots, its model fits them and its queue is empty, so that a tenant
+  // with an oversized model or a burst never goes ahead of one inside its share.
   for (genvar t = 0; t < NumTenants; t++) begin : g_score
     always_comb begin
       score_req_o[t]        = '0;
       score_req_o[t].valid  = score_valid[t];
-      score_req_o[t].urgent = reserved[t] && !queued[t];
+      score_req_o[t].urgent = reserved[t] && fit[t][score_tag[t].slot] && !queued[t];
       score_req_o[t].tag    = score_tag[t];
       score_req_o[t].trees  = desc_i[t][score_tag[t].slot].trees;
     end
