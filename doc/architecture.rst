@@ -193,10 +193,15 @@ one-in-64 spacing allows it. ``ud_cmp_bank`` counts the cycles that the
 write then loses to grants, and after 255 it raises ``host_claim_o[b]``
 for exactly one cycle. In that cycle the arbiter of bank *b* grants
 nothing, whatever the tenants' readiness, backlog or queues, and its
-wheel position and deficit counters stand still. The grant register
-leaves the RAM free one cycle later, and the write lands in that cycle,
-so it loses at most 256 cycles to grants. Every tenant's slots in the
-bank move one cycle later and no reserved slot is lost. The write does
+deficit counters stand still. ``ud_sched`` ORs the eight claims into one
+wheel hold, so the wheel positions of all banks stand still in that
+cycle and stay equal. The grant register leaves the RAM free one cycle
+later, and the write lands in that cycle, so it loses at most 256 cycles
+to grants. Every tenant's slots in every bank move one cycle later and
+no reserved slot is lost. Holding only the claimed bank's wheel would
+leave the banks at different phases after claims in some banks, and
+tenants that own the same slots in every bank would then finish their
+messages in the same cycle and meet at the output. The write does
 not take a free cycle while the claim itself is high, so the claimed
 cycle is never left empty.
 
@@ -226,7 +231,16 @@ last merge. Only the oldest unscored context of a tenant is offered,
 whether it holds a record or a token, and only while the tenant has
 output-queue credit, so records and tokens keep message order. Every
 tenant has its own request, ``score_req_o[t]``, and ``urgent`` is set
-while the tenant owns wheel slots and its queue holds no entry. The score
+while the tenant owns wheel slots, its queue holds no entry and the
+context's descriptor slot fits the tenant's slots. ``ud_sched_fit``
+registers, for every bank and tenant, the fewest slots the tenant owns in
+any eight consecutive wheel slots, from pair, quad and eight-slot window
+sums and a tree of minimum compares, and then registers one fit bit per
+tenant and descriptor slot from the descriptor's row counts and tree-slot
+parities. Without the fit bit a tenant with a model larger than its
+share was urgent whenever its queue happened to be empty, and its older
+jobs went ahead of a tenant inside its share at the leaf reads and the
+adder. The score
 unit takes the request at the end of a cycle with ``score_ready_o[t]``
 high, and takes any number of tenants' requests in one cycle. The request
 carries the tree set of the context's descriptor slot, looked up per
@@ -432,16 +446,17 @@ Without a claim the record is presented in cycle 23, one cycle inside the
 measures. A row settled by its prefix pass finishes one cycle earlier
 than its full pass would.
 
-A forced row claim stops the wheel of one bank for one cycle, so a
-message whose rows are waiting for or being granted in that bank gets
-its remaining grants there, and its record, one cycle later. The other
-banks are not affected. Forced claims of the whole block are at least
+A forced row claim stops the wheels of all banks for one cycle, so a
+message whose rows are waiting for or being granted in the claimed bank
+gets its remaining grants there, and its record, one cycle later. In the
+other banks the current slot's owner keeps its slot for a second cycle.
+Forced claims of the whole block are at least
 256 cycles apart, because the load port holds one table write at a time
 and every claim, row or leaf, follows at least 254 lost cycles of its own
 write. A message takes far fewer cycles than that, so it meets at most
 one claim, and its latency stays within the target and at most one cycle
 above the tenant's worst case alone. A message that arrives after a claim finds
-the bank's wheel at another phase. Its latency is then that of the
+the wheels at another phase. Its latency is then that of the
 tenant alone at that phase, which can differ from a run alone at the
 original phase by more than one cycle either way. In the top-level
 tests of ``make test``, ``review_claim_isolation`` had one record 3

@@ -513,10 +513,10 @@ comparator share is counted in rows.
 
 Each bank has a wheel of 32 slots that advances one slot per cycle, and
 ``WHEEL[b][i]`` names the tenant that owns slot *i* of bank *b*. Every
-wheel starts from slot 0 after reset. A bank's wheel stands still in a
-cycle that a host row write claims (see `Host writes`_), so after claims
-the banks' wheels can stand at different slots. In each
-cycle a bank grants, in this order:
+wheel starts from slot 0 after reset. Every wheel stands still in a cycle
+that a host row write claims in any bank (see `Host writes`_), so all
+wheels always stand at the same slot. In each cycle a bank grants, in
+this order:
 
 #. The owner of the current slot, when it has a ready row in this bank,
    whether it is backlogged or not.
@@ -552,8 +552,8 @@ Backlog timing
 
 Cycles here are counted from cycle 0 as `Clock and reset`_ defines it.
 The arbiters of all banks decide in every cycle, and the decision of
-cycle *n* uses slot (*n* - *k*) mod 32 of the wheel of a bank that has
-had *k* forced row claims since reset (see `Host writes`_). A row whose
+cycle *n* uses slot (*n* - *k*) mod 32 of every wheel, where *k* is the
+number of forced row claims in all banks since reset (see `Host writes`_). A row whose
 last field lands with a feed beat taken in cycle *X* can be granted in
 cycle *X*\ +2 at the earliest.
 
@@ -651,7 +651,8 @@ fits its reserved share. A model fits when all of these hold:
 The last condition is needed because the output sends one record a
 cycle. When the slots of tenants differ between banks, up to eight
 tenants inside their shares can finish a message in the same cycle, and
-the last of their records waits seven cycles.
+the last of their records waits seven cycles. Host row claims keep the
+condition, because they hold the wheels of all banks together.
 
 A model stored in 64 full rows, eight per bank, meets the throughput
 target of 2,048 nodes per 64-byte message. A model set that leaves rows
@@ -681,9 +682,11 @@ A row write waits for a cycle in which its bank grants no row. Once the
 spacing allows the write, it counts the cycles that the bank spends on
 tenants, and after 256 of them it claims the bank's next cycle, whichever
 tenant would have had it. The bank grants nothing in the claimed cycle,
-and its wheel and its deficit counters stand still for that cycle, so
-every tenant's slots in the bank move one cycle later and no reserved
-slot is lost. The write lands in the claimed cycle. The bound below
+and its deficit counters stand still for that cycle. The wheels of all
+banks stand still too, so every tenant's slots in every bank move one
+cycle later together and no reserved slot is lost. In the other banks
+the owner of the current slot is served as usual in the claimed cycle,
+and again in the next one. The write lands in the claimed cycle. The bound below
 therefore holds whatever the tenants do. A claim adds at most one cycle
 to the worst-case latency of a tenant that fits its share. A single
 record can differ by more against a run without claims, because the
@@ -730,9 +733,24 @@ Other shared stages
 
 Behind the banks a message passes scoring admission, the leaf reads, the
 cross-bank adder, the top-two network and the output. A message is
-urgent when its tenant owns wheel slots and its feature-vector queue is
-empty in the cycle in which the message is admitted to scoring. Urgent
-messages go first at every one of these stages.
+urgent when, in the cycle in which it is admitted to scoring, its tenant
+owns wheel slots, its tenant's feature-vector queue is empty, and the
+model it runs on fits the tenant's slots. Urgent messages go first at
+every one of these stages.
+
+A model fits its tenant's slots when both of these hold:
+
+* In every bank, ``rows[b].count`` is no more than the fewest slots that
+  the tenant owns in any eight consecutive slots of that bank's wheel,
+  where windows wrap from slot 31 to slot 0.
+* In every bank, at most two of the tree slots in ``trees[b]`` are even
+  and at most two are odd, so each leaf sub-bank holds at most two of the
+  model's trees.
+
+These are the first two conditions of the fit rule (see `Fitting a
+reserved share`_) for a message that arrives alone. They are evaluated
+from the ``WHEEL`` registers and the descriptor, and a write to either
+counts for admissions from the third cycle after the write on.
 
 A message asks for scoring once it has finished its comparisons, when it
 is the oldest message of its tenant not yet admitted and an entry of the
@@ -759,15 +777,16 @@ its empty queue. The other tenants share the remaining cycles by
 weighted round robin with ``OUT_WEIGHT`` records a round (a weight of 0
 counts as 1).
 
-Messages of a tenant whose queue holds an entry, or that owns no wheel
-slot, never go ahead of an urgent message. Urgent messages of several
-tenants can meet at these stages when they finish their comparisons in
-the same cycle, or when one of them waited for a job of its own tenant,
-and then the later ones wait. A tenant whose model is larger than its
-share goes first while its queue happens to be empty. Among tenants that
-fit their shares (see `Fitting a reserved share`_), messages finish in
-the same cycle only while a tenant is backlogged by two fully arrived
-contexts and takes a row outside its slots.
+A message that is not urgent never goes ahead of an urgent one, so a
+tenant with a model larger than its slots or with a queued burst never
+delays a tenant inside its share at these stages. Urgent messages of
+several tenants can meet at these stages when they finish their
+comparisons in the same cycle, or when one of them waited for a job of
+its own tenant, and then the later ones wait. A tenant that owns the
+same slots in every bank and is not backlogged finishes its messages in
+cycles of its own slots. Another tenant finishes a message in such a
+cycle only while it is backlogged by two fully arrived contexts and takes
+a row outside its slots.
 
 A tenant's records are also gated by its token bucket when
 ``BUCKET_RATE`` is not 0. The bucket is held full while ``BUCKET_RATE``
