@@ -657,7 +657,10 @@ The last column of the table names the simulation twin of each job.
        own slots. A claimed cycle grants nothing and leaves the deficits
        as they were.
      - Complete proof (abc pdr), with the wheel position counted by the
-       harness from slot 0 after reset and held in claimed cycles
+       harness from slot 0 after reset and held in every cycle with a
+       wheel hold. The hold is a free input, assumed set in the bank's own
+       claimed cycles, because the scheduler holds every wheel when any
+       bank is claimed.
      - ``ud_sched_bank_sva``
    * - ``ud_formal_cmp``
      - ``ud_cmp_bank``, reduced size (two tenants, full widths)

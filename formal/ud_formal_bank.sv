@@ -9,7 +9,8 @@ module ud_formal_bank
     input logic           [NumTenants-1:0]              prefix_ready_i,
     input logic           [NumTenants-1:0]              backlogged_i,
     input logic           [NumTenants-1:0][WeightW-1:0] weight_i,
-    input logic                                         hold_i
+    input logic                                         hold_i,
+    input logic                                         wheel_hold_i
 );
 
   localparam int unsigned WheelW = $clog2(WheelSlots);
@@ -48,14 +49,14 @@ module ud_formal_bank
       .backlogged_i  (backlogged_i),
       .weight_i      (weight_i),
       .hold_i        (hold_i),
-      .wheel_hold_i  (hold_i),
+      .wheel_hold_i  (wheel_hold_i),
       .grant_o       (grant),
       .grant_tenant_o(grant_tenant),
       .grant_prefix_o(grant_prefix),
       .has_slot_o    (has_slot)
   );
 
-  // Follow the wheel from slot 0 after reset, standing still in claimed cycles
+  // Follow the wheel from slot 0 after reset, standing still in every bank's claimed cycles
   always_comb begin
     owned = '0;
     for (int i = 0; i < WheelSlots; i++) begin
@@ -71,7 +72,7 @@ module ud_formal_bank
       owned_q    <= '0;
       hold_q     <= 1'b0;
     end else begin
-      if (!hold_i) begin
+      if (!wheel_hold_i) begin
         position_q <= position_q + 1'b1;
       end
       owned_q <= owned;
@@ -87,6 +88,11 @@ module ud_formal_bank
   assign owner_ready = slot.valid && ready_i[owner];
   assign owner_prefix = slot.valid && !backlogged[owner] && !ready_i[owner]
       && prefix_ready_i[owner];
+
+  // A claim of this bank also holds the wheel
+  always_comb begin
+    assume (!hold_i || wheel_hold_i);
+  end
 
   always_comb begin
     if (rst_n) begin
