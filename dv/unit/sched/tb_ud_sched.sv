@@ -7,6 +7,9 @@ module tb_ud_sched;
   localparam int unsigned DrainLimit = 60000;
   localparam int unsigned QuietCycles = 64;
   localparam int unsigned FaultCommit = 600;
+  localparam int FitWindow = 8;
+  localparam int FitTrees = 2;
+  localparam int FitDelay = 3;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -85,18 +88,19 @@ module tb_ud_sched;
   logic [NumBanks-1:0] claim_d1;
   logic [NumBanks-1:0] claim_d2;
   logic [NumTenants-1:0] backlogged_d1;
-  longint moves[NumBanks];
-  int slot_d1[NumBanks];
+  longint wheel_moves;
+  int slot_d1;
   int owner_claims;
+  int shared_claims;
 
-  // Count the wheel moves of each bank since reset, which give the wheel position of the current
-  // decision. A bank's wheel stands still in a claimed cycle.
-  always @(posedge clk)
-    for (int b = 0; b < NumBanks; b++)
-      moves[b] <= rst_n ? moves[b] + longint'(!host_claim[b]) : 0;
+  // Count the wheel moves since reset, which give the slot of the current decision. A claim in
+  // any bank holds every bank's wheel, so one count serves all of them.
+  always @(posedge clk) wheel_moves <= rst_n ? wheel_moves + longint'(host_claim == '0) : 0;
 
   // Per tenant
   int ctx_seq[NumTenants][NumContexts];
+  int fewest_slots[NumTenants][NumBanks];
+  longint model_cycle[NumTenants][2];
   logic [NumBanks-1:0][NumSlots-1:0] ctx_trees[NumTenants][NumContexts];
   longint last_admitted[NumTenants];
   longint last_settle[NumTenants];
@@ -128,6 +132,13 @@ module tb_ud_sched;
   int latency_worst;
   int inflight_worst;
   int urgent_admits;
+  int urgent_offers;
+  int refused_offers;
+  int refused_rows;
+  int refused_trees;
+  int unchecked_offers;
+  int urgent_total;
+  int refused_total;
   int parallel_cycles;
 
   // Per tenant and bank
@@ -184,9 +195,21 @@ module tb_ud_sched;
       if (b == 0 && tc.first_bank_rows != 0) count = tc.first_bank_rows;
       if (tc.split_banks && b % 2 != s) count = 0;
       if (bad && b == 0 && count == 0) count = 1;
+
+      // Fit the rows to the tenant's slots, except in bank 0 for tenant 2 of every four
+      if (tc.fit_mix) begin
+        if (count > fewest_slots[t][b]) count = fewest_slots[t][b];
+        if (t % 4 == 2 && b == 0) count = fewest_slots[t][b] + 1;
+      end
       desc[t][s].rows[b].first = RowW'(base + rng.range(0, size - count));
       desc[t][s].rows[b].count = RowCountW'(count);
       desc[t][s].trees[b] = NumSlots'(rng.next());
+
+      // Fit the trees likewise, except in bank 0 for tenant 3 of every four
+      if (tc.fit_mix) begin
+        desc[t][s].trees[b] = trim_trees(desc[t][s].trees[b]);
+        if (t % 4 == 3 && b == 0) desc[t][s].trees[b] |= NumSlots'(5'b10101);
+      end
       for (int r = 0; r < count; r++) begin
         int row;
         logic [NumFields-1:0] mask;
@@ -356,13 +379,31 @@ module tb_ud_sched;
     latency_worst = 0;
     inflight_worst = 0;
     urgent_admits = 0;
+    urgent_offers = 0;
+    refused_offers = 0;
+    refused_rows = 0;
+    refused_trees = 0;
+    unchecked_offers = 0;
     parallel_cycles = 0;
     make_fields();
+
+    // Build the wheels ahead of the models, which can be shaped to them
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int i = 0; i < WheelSlots; i++) begin
+        wheel[b][i].valid  = tc.wheel;
+        wheel[b][i].tenant = TenantW'(i % tc.tenants);
+      end
+    end
+    for (int t = 0; t < NumTenants; t++) begin
+      for (int b = 0; b < NumBanks; b++) fewest_slots[t][b] = fewest_owned(t, b);
+    end
+
     region = NumRows / tc.tenants;
     for (int t = 0; t < NumTenants; t++) begin
       tenant_cfg[t] = '0;
       desc[t][0] = '0;
       desc[t][1] = '0;
+      model_cycle[t] = '{-1, -1};
       last_admitted[t] = -1;
       last_settle[t] = -1;
       inflight[t] = 0;
@@ -404,10 +445,6 @@ module tb_ud_sched;
       end
     end
     for (int b = 0; b < NumBanks; b++) begin
-      for (int i = 0; i < WheelSlots; i++) begin
-        wheel[b][i].valid  = tc.wheel;
-        wheel[b][i].tenant = TenantW'(i % tc.tenants);
-      end
       grant_d1[b] = '0;
       grant_d2[b] = '0;
       bank_grants[b] = 0;
@@ -417,8 +454,9 @@ module tb_ud_sched;
     claim_d1 = '0;
     claim_d2 = '0;
     backlogged_d1 = '0;
-    slot_d1 = '{default: 0};
+    slot_d1 = 0;
     owner_claims = 0;
+    shared_claims = 0;
     seq = 0;
     for (int i = 0; i < tc.frames; i++) make_frame(i, seq);
   endfunction
@@ -577,8 +615,9 @@ module tb_ud_sched;
       s = !tenant_cfg[t].model_slot;
       if (!slot_busy[t][s] && scoring_slot[t][s] == 0 && row_writes.size() == 0) begin
         make_model(t, int'(s), t * region + int'(s) * (region / 2), region / 2, 1'b0);
+        model_cycle[t][s] = cycle;
         commit_tenant = t;
-        commit_stage  = 1;
+        commit_stage = 1;
       end
     end else if (commit_stage == 1 && row_writes.size() == 0) begin
       tenant_cfg[commit_tenant].model_slot = !tenant_cfg[commit_tenant].model_slot;
@@ -735,20 +774,50 @@ module tb_ud_sched;
     void'(retire_order[t].pop_front());
   endfunction
 
-  // Check a scoring offer, urgent only while the tenant owns wheel slots and its queue is empty
+  // Check a scoring offer, urgent only while the tenant owns wheel slots, its queue is empty and
+  // the offer's model fits the tenant's slots
   function automatic void check_offer(int t);
+    int s;
     bit slots;
+    bit rows_ok;
+    bit trees_ok;
+    bit expected;
+    s = int'(score_req[t].tag.slot);
     slots = owns_slot(t);
+    rows_ok = rows_fit(t, s);
+    trees_ok = trees_fit(t, s);
+    expected = !queued[t] && slots && rows_ok && trees_ok;
     check(int'(score_req[t].tag.tenant) == t, $sformatf(
           "request %0d carries tenant %0d", t, score_req[t].tag.tenant));
-    check(score_req[t].urgent == (!queued[t] && slots), $sformatf(
-          "tenant %0d: urgent %0d with queued %0d and slots %0d",
+    if (score_ready[t]) urgent_admits += int'(score_req[t].urgent);
+
+    // Leave urgency unchecked for three cycles after a model change, which the design takes
+    // that long to see
+    if (model_cycle[t][s] >= 0 && cycle < model_cycle[t][s] + longint'(FitDelay)) begin
+      unchecked_offers++;
+      return;
+    end
+    check(score_req[t].urgent == expected, $sformatf(
+          "tenant %0d slot %0d: urgent %0d with queued %0d, slots %0d, rows fit %0d, trees fit %0d",
           t,
+          s,
           score_req[t].urgent,
           queued[t],
-          slots
+          slots,
+          rows_ok,
+          trees_ok
           ));
-    if (score_ready[t]) urgent_admits += int'(score_req[t].urgent);
+
+    // Count offers that could be urgent, by the outcome
+    if (!queued[t] && slots && score_req[t].urgent == expected) begin
+      if (expected) begin
+        urgent_offers++;
+      end else begin
+        refused_offers++;
+        refused_rows += int'(!rows_ok);
+        refused_trees += int'(!trees_ok);
+      end
+    end
   endfunction
 
   // Check a scoring admission, of a record or a token
@@ -878,16 +947,19 @@ module tb_ud_sched;
       // Check that a claim takes the whole cycle and moves the slots behind it
       check(!(grant[b].valid && claim_d1[b]), $sformatf("bank %0d granted in a claimed cycle", b));
       if (grant[b].valid && tc.wheel) begin
+        bit owner;
+        owner = wheel[b][slot_d1].valid && wheel[b][slot_d1].tenant == grant[b].tenant;
         check(
-            (wheel[b][slot_d1[b]].valid && wheel[b][slot_d1[b]].tenant == grant[b].tenant)
-                || backlogged_d1[grant[b].tenant],
-            $sformatf(
-            "bank %0d granted tenant %0d in slot %0d inside its share",
-            b,
-            grant[b].tenant,
-            slot_d1[b]
+            owner || backlogged_d1[grant[b].tenant], $sformatf(
+            "bank %0d granted tenant %0d in slot %0d inside its share", b, grant[b].tenant, slot_d1
             ));
-        if (claim_d2[b] && wheel[b][slot_d1[b]].tenant == grant[b].tenant) owner_claims++;
+
+        // Count owners served again in a slot that a claim held, in the claimed bank or in
+        // another one
+        if (owner && claim_d2[b]) owner_claims++;
+        if (owner && !claim_d2[b] && claim_d2 != '0 && !backlogged_d1[grant[b].tenant]) begin
+          shared_claims++;
+        end
       end
     end
 
@@ -947,8 +1019,8 @@ module tb_ud_sched;
       grant_d1[b] = grant[b];
       claim_d2[b] = claim_d1[b];
       claim_d1[b] = host_claim[b];
-      slot_d1[b]  = int'(moves[b] % longint'(WheelSlots));
     end
+    slot_d1 = int'(wheel_moves % longint'(WheelSlots));
     backlogged_d1 = backlogged;
   endfunction
 
@@ -1092,6 +1164,19 @@ module tb_ud_sched;
              dual_starts, dual_dones, inflight_worst);
     $display("  %0d cycles with two or more admissions, %0d urgent admissions", parallel_cycles,
              urgent_admits);
+    if (tc.wheel) begin
+      $display("  %0d urgent offers, %0d refused as the model does not fit (%0d on rows, %s",
+               urgent_offers, refused_offers, refused_rows,
+               $sformatf("%0d on trees), %0d unchecked after a model change", refused_trees,
+                         unchecked_offers));
+    end
+    urgent_total += urgent_offers;
+    refused_total += refused_offers;
+    if (tc.fit_mix) begin
+      check(urgent_offers > 0, "no urgent offer");
+      check(refused_rows > 0, "no offer refused urgency on rows");
+      check(refused_trees > 0, "no offer refused urgency on trees");
+    end
     if (tc.parallel) begin
       check(parallel_cycles > 0, "no cycle with two admissions");
       check(urgent_admits > 0, "no urgent admission");
@@ -1104,9 +1189,13 @@ module tb_ud_sched;
       check(bank_switches[0] > 0, "no back-to-back message change in bank 0");
     end
     if (tc.claim_pct != 0) begin
-      $display("  %0d slot owners granted in the slot a host claim moved", owner_claims);
+      $display("  %0d slot owners granted in the slot a host claim moved, %0d %s", owner_claims,
+               shared_claims, "in a slot held by a claim in another bank");
     end
     if (tc.owner_claims) check(owner_claims > 0, "no slot owner granted in a slot a claim moved");
+    if (tc.shared_claims) begin
+      check(shared_claims > 0, "no slot owner granted in a slot a claim in another bank held");
+    end
     if (tc.latency) begin
       $display("  latency checked on %0d messages, worst %0d cycles over the row count",
                latency_checked, latency_worst);
@@ -1151,7 +1240,9 @@ module tb_ud_sched;
     c.credit_max = 8;
     c.claim_pct = 0;
     c.owner_claims = 1'b0;
+    c.shared_claims = 1'b0;
     c.wheel = 1'b0;
+    c.fit_mix = 1'b0;
     c.fault = 1'b0;
     c.fault_idle = 1'b0;
     c.fault_latch = 3;
@@ -1173,6 +1264,8 @@ module tb_ud_sched;
     int unsigned seed;
     passed = 0;
     failed = 0;
+    urgent_total = 0;
+    refused_total = 0;
 
     c = base_cfg("one_tenant", 101);
     c.tenants = 1;
@@ -1227,6 +1320,8 @@ module tb_ud_sched;
     c.frames = 60;
     c.wheel = 1'b1;
     c.claim_pct = 3;
+    c.shared_claims = 1'b1;
+    c.fit_mix = 1'b1;
     c.parallel = 1'b1;
     list.push_back(c);
 
@@ -1514,10 +1609,59 @@ module tb_ud_sched;
     end
 
     foreach (list[i]) run_test(list[i], passed, failed);
+    $display("%0d urgent offers, %0d refused as the model does not fit", urgent_total,
+             refused_total);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
 
+
+  // Find the fewest slots of a bank that a tenant owns in any window, wrapping at the last slot
+  function automatic int fewest_owned(int t, int b);
+    int fewest;
+    fewest = FitWindow;
+    for (int start = 0; start < WheelSlots; start++) begin
+      int owned;
+      owned = 0;
+      for (int i = start; i < start + FitWindow; i++) begin
+        if (wheel[b][i%WheelSlots].valid && int'(wheel[b][i%WheelSlots].tenant) == t) owned++;
+      end
+      if (owned < fewest) fewest = owned;
+    end
+    return fewest;
+  endfunction
+
+  // Check a model's rows against the slots of its tenant
+  function automatic bit rows_fit(int t, int s);
+    for (int b = 0; b < NumBanks; b++) begin
+      if (int'(desc[t][s].rows[b].count) > fewest_slots[t][b]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Check a model's trees, at most two of each parity in a bank
+  function automatic bit trees_fit(int t, int s);
+    for (int b = 0; b < NumBanks; b++) begin
+      int parity_count[2];
+      parity_count = '{0, 0};
+      for (int i = 0; i < NumSlots; i++) parity_count[i%2] += int'(desc[t][s].trees[b][i]);
+      if (parity_count[0] > FitTrees || parity_count[1] > FitTrees) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Keep the first two trees of each parity
+  function automatic logic [NumSlots-1:0] trim_trees(logic [NumSlots-1:0] trees);
+    int parity_count[2];
+    parity_count = '{0, 0};
+    for (int i = 0; i < NumSlots; i++) begin
+      if (trees[i]) begin
+        if (parity_count[i%2] < FitTrees) parity_count[i%2]++;
+        else trees[i] = 1'b0;
+      end
+    end
+    return trees;
+  endfunction
 
   // A tenant inside its share owns a wheel slot in some bank
   function automatic bit owns_slot(int t);
