@@ -72,6 +72,8 @@ module ud_sched
   logic [NumBanks-1:0][NumTenants-1:0] bank_has_slot;
   logic [NumTenants-1:0] reserved;
   logic [NumTenants-1:0][1:0] fit;
+  logic [NumTenants-1:0] urgent;
+  logic [NumTenants-1:0][NumContexts-1:0] lax_q;
   logic wheel_hold;
   logic [NumTenants-1:0][NumBanks-1:0] granted;
   logic [NumTenants-1:0][NumBanks-1:0] granted_prefix;
@@ -331,17 +333,37 @@ module ud_sched
 
   // Offer every tenant's oldest finished context to scoring on its own request. It is urgent only
   // while the tenant owns wheel slots, its model fits them and its queue is empty, so that a tenant
-  // with an oversized model or a burst never goes ahead of one inside its share.
+  // with an oversized model or a burst never goes ahead of one inside its share. A token is never
+  // urgent. A record is not urgent either while an earlier record of its tenant that was admitted
+  // without urgency is still on its way to the output, because the score unit would raise that one
+  // to keep the tenant's order.
   for (genvar t = 0; t < NumTenants; t++) begin : g_score
+    assign urgent[t] = reserved[t] && fit[t][score_tag[t].slot] && !queued[t]
+        && !score_tag[t].token && (lax_q[t] == '0);
+
     always_comb begin
       score_req_o[t]        = '0;
       score_req_o[t].valid  = score_valid[t];
-      score_req_o[t].urgent = reserved[t] && fit[t][score_tag[t].slot] && !queued[t];
+      score_req_o[t].urgent = urgent[t];
       score_req_o[t].tag    = score_tag[t];
       score_req_o[t].trees  = desc_i[t][score_tag[t].slot].trees;
     end
 
     assign admit[t] = score_valid[t] && score_ready_i[t];
+
+    // Mark the contexts admitted without urgency until their records are written
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lax_q[t] <= '0;
+      end else begin
+        if (release_i.valid && (release_i.tenant == TenantW'(t))) begin
+          lax_q[t][release_i.ctx] <= 1'b0;
+        end
+        if (admit[t] && !urgent[t] && !score_tag[t].token) begin
+          lax_q[t][score_tag[t].ctx] <= 1'b1;
+        end
+      end
+    end
   end
 
   // Report one row fault a cycle, lowest tenant first
@@ -475,6 +497,21 @@ module ud_sched
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         g_bank[b].u_bank.wheel_pos_q == g_bank[0].u_bank.wheel_pos_q)
     else $error("ud_sched: wheel of bank %0d out of step with bank 0", b);
+  end
+
+  for (genvar t = 0; t < NumTenants; t++) begin : g_check_lax
+    a_lax_fresh :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        admit[t] |-> !lax_q[t][score_tag[t].ctx])
+    else
+      $error(
+          "ud_sched: tenant %0d context %0d admitted twice before its release", t, score_tag[t].ctx
+      );
+
+    a_token_not_urgent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        score_req_o[t].valid && score_req_o[t].tag.token |-> !score_req_o[t].urgent)
+    else $error("ud_sched: urgent token of tenant %0d", t);
   end
 
   for (genvar t = 0; t < NumTenants; t++) begin : g_check_score
