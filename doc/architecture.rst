@@ -231,8 +231,15 @@ last merge. Only the oldest unscored context of a tenant is offered,
 whether it holds a record or a token, and only while the tenant has
 output-queue credit, so records and tokens keep message order. Every
 tenant has its own request, ``score_req_o[t]``, and ``urgent`` is set
-while the tenant owns wheel slots, its queue holds no entry and the
-context's descriptor slot fits the tenant's slots. ``ud_sched_fit``
+while the tenant owns wheel slots, its queue holds no entry, the
+context's descriptor slot fits the tenant's slots, the context is not a
+token, and no earlier context of the tenant admitted without urgency
+waits for its release (one flag per context, set at such an admission
+and cleared by ``release_i``). The score unit raises an older job to the
+urgency of a younger job of its tenant, so without that flag a job on an
+oversized model, admitted before a commit, would be raised by the first
+job on the new model. Tokens are never urgent, because the tokens of a
+frame that closes bad are timed by the close and not by wheel slots. ``ud_sched_fit``
 registers, for every bank and tenant, the fewest slots the tenant owns in
 any eight consecutive wheel slots, from pair, quad and eight-slot window
 sums and a tree of minimum compares, and then registers one fit bit per
@@ -447,10 +454,10 @@ measures. A row settled by its prefix pass finishes one cycle earlier
 than its full pass would.
 
 A forced row claim stops the wheels of all banks for one cycle, so a
-message whose rows are waiting for or being granted in the claimed bank
-gets its remaining grants there, and its record, one cycle later. In the
-other banks the current slot's owner keeps its slot for a second cycle.
-Forced claims of the whole block are at least
+message whose rows are waiting for a later slot in any bank, or for a
+grant in the claimed bank, gets them, and its record, one cycle later.
+In the other banks the current slot's owner keeps its slot for a second
+cycle. Forced claims of the whole block are at least
 256 cycles apart, because the load port holds one table write at a time
 and every claim, row or leaf, follows at least 254 lost cycles of its own
 write. A message takes far fewer cycles than that, so it meets at most

@@ -8,7 +8,8 @@ a review of the two changes made during design raised fourteen, listed
 under R3. A review of the scheduler's timing change raised four, listed
 under R4, a review of the closure changes seven, listed under R5, and a
 review of the drop order and host-write changes eight, listed under R6,
-and a review of the scoring admission change five, listed under R8.
+a review of the scoring admission change five, listed under R8, and a
+review of the isolation change behind the banks nine, listed under R9.
 Each row gives the failing case, its severity, the fix or the
 reason for none, and the test that covers it. A row whose case has no
 test yet says so.
@@ -829,3 +830,120 @@ against the same cases.
        reset value at every clock edge in reset, and mutant row 15 is
        caught by this check instead of being waived.
      - ``reset_sweep`` and every reset test (top level)
+
+Review of the isolation change behind the banks
+-----------------------------------------------
+
+Two top-level cases showed tenants inside their shares delayed by other
+tenants behind the banks, and the change that fixes them (a fit check on
+urgency and one wheel hold for all banks) was then reviewed from the
+requirements, the architecture and the interface specification. The
+reviewed cases were worked by hand and with a small model of the leaf
+sub-banks and the adder entry, without the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test
+   * - R9-1
+     - A 32-tree tenant inside its share with one-beat messages 8 or 9
+       cycles apart, beside seven slot owners whose models are larger
+       than their shares. After a long frame that the seven catch up on,
+       their queues are empty and their messages urgent, so their older
+       jobs go ahead at the leaf sub-banks and the adder entry. The
+       tenant reaches 24 and 25 cycles against 22 alone.
+     - Isolation breach
+     - Fixed. A message is urgent only when its model fits its tenant's
+       slots: in every bank no more rows than the fewest slots the tenant
+       owns in eight consecutive slots, and at most two trees per leaf
+       sub-bank.
+     - ``share_oversized_beat`` (top level), ``test-sched`` (urgency
+       model)
+   * - R9-2
+     - Four tenants inside their shares that own the same slots in every
+       bank, after 28 forced row claims spread over banks 1 to 7. Each
+       claim held only its own bank's wheel, so bank *b* ended *b* slots
+       behind bank 0, the tenants' last rows were granted in the same
+       cycle, and they reached 22, 23, 24 and 25 cycles against 22 alone.
+     - Isolation breach
+     - Fixed. The claims of all banks form one wheel hold, so every wheel
+       stands at the same slot.
+     - ``claim_wheel_step`` (top level), ``ud_formal_bank`` (proof with
+       a free wheel hold), ``a_wheels_in_step`` (assertion)
+   * - R9-3
+     - Seven tenants whose models pass the fit check each get two
+       one-beat messages back to back, with empty queues. Backlogged by
+       two arrived contexts, they take the rows of the watched tenant's
+       slot cycle in the banks where it has no row, finish in its cycle,
+       and are urgent. The round robin at admission can put the watched
+       tenant last, six cycles later than alone.
+     - Isolation breach
+     - Not fixed. Ranking urgent messages with a row granted outside
+       their slots after those without, and still ahead of the rest,
+       needs a third rank in the score unit and at the output. Removing
+       urgency instead would also remove it from a tenant inside its
+       share during the short backlog that the fit rule allows. Listed
+       as a known issue.
+     - None yet
+   * - R9-4
+     - A job on an oversized model, admitted before a commit to a
+       fitting model, is raised to urgent by the next job of its tenant,
+       and takes a leaf sub-bank shared with the watched tenant for six
+       cycles.
+     - Isolation breach
+     - Fixed. A record is not urgent while an earlier record of its
+       tenant that was admitted without urgency has not been written
+       into the output queue.
+     - ``test-sched`` (urgency model). No top-level test of the commit
+       case
+   * - R9-5
+     - A frame with two messages of each of seven fitting tenants closes
+       bad. Their 14 tokens are urgent, older than the watched tenant's
+       job, and enter the adder ahead of it, eight cycles later than
+       alone.
+     - Isolation breach
+     - Fixed. Tokens are never urgent.
+     - ``test-sched`` (urgency model). No top-level test of the swept
+       close
+   * - R9-6
+     - Seven fitting tenants whose frame closed bad hold urgent records
+       behind their own cancels. When the cancels are sent, all seven
+       have urgent heads together, and a record of the watched tenant
+       can wait seven cycles in the output's first class.
+     - Isolation breach
+     - Not fixed. Giving first class only to a record that reaches an
+       empty output queue while its tenant has no cancels to send is a
+       change of the output unit. Listed as a known issue.
+     - None yet
+   * - R9-7
+     - The documents counted the claims of the backlog timing in the
+       claimed cycle, said a claim delays only messages in the claimed
+       bank, and said a tenant inside its share finishes its messages in
+       its own slot cycles, which a prefix pass or a late field of the
+       feature mask can move.
+     - Documentation
+     - Fixed in the interface specification and the architecture.
+     - None needed
+   * - R9-8
+     - The bank proof tied the wheel hold to the bank's own claim, so a
+       wheel held by another bank's claim was never checked.
+     - Verification gap
+     - Fixed. The hold is a free input of the proof, assumed set in the
+       bank's own claimed cycles.
+     - ``ud_formal_bank``
+   * - R9-9
+     - Four tenants inside their shares with two trees each in one leaf
+       sub-bank own consecutive slots and finish one message each in four
+       consecutive cycles. The sub-bank reads one leaf a cycle, so the
+       last tenant's two reads come three cycles later than alone.
+     - Isolation breach
+     - Not fixed. The fit rule limits each tenant to two trees per leaf
+       sub-bank but not the trees of several tenants that finish close
+       together, and the sub-bank cannot read faster. Found by reading
+       the design. Listed as a known issue.
+     - None yet

@@ -553,7 +553,8 @@ Backlog timing
 Cycles here are counted from cycle 0 as `Clock and reset`_ defines it.
 The arbiters of all banks decide in every cycle, and the decision of
 cycle *n* uses slot (*n* - *k*) mod 32 of every wheel, where *k* is the
-number of forced row claims in all banks since reset (see `Host writes`_). A row whose
+number of cycles before cycle *n* that a forced row claim took in any
+bank since reset (see `Host writes`_). A row whose
 last field lands with a feed beat taken in cycle *X* can be granted in
 cycle *X*\ +2 at the earliest.
 
@@ -685,8 +686,8 @@ tenant would have had it. The bank grants nothing in the claimed cycle,
 and its deficit counters stand still for that cycle. The wheels of all
 banks stand still too, so every tenant's slots in every bank move one
 cycle later together and no reserved slot is lost. In the other banks
-the owner of the current slot is served as usual in the claimed cycle,
-and again in the next one. The write lands in the claimed cycle. The bound below
+the current slot is decided as usual in the claimed cycle, and its owner
+keeps it for the next cycle too. The write lands in the claimed cycle. The bound below
 therefore holds whatever the tenants do. A claim adds at most one cycle
 to the worst-case latency of a tenant that fits its share. A single
 record can differ by more against a run without claims, because the
@@ -733,10 +734,18 @@ Other shared stages
 
 Behind the banks a message passes scoring admission, the leaf reads, the
 cross-bank adder, the top-two network and the output. A message is
-urgent when, in the cycle in which it is admitted to scoring, its tenant
-owns wheel slots, its tenant's feature-vector queue is empty, and the
-model it runs on fits the tenant's slots. Urgent messages go first at
-every one of these stages.
+urgent when all of these hold in the cycle in which it is admitted to
+scoring:
+
+* Its tenant owns wheel slots and its tenant's feature-vector queue is
+  empty.
+* The model it runs on fits the tenant's slots (see below).
+* It is not a dropped message passing as a token.
+* Every earlier message of its tenant that was admitted without urgency,
+  other than a token, had its record written into the output queue in an
+  earlier cycle.
+
+Urgent messages go first at every one of these stages.
 
 A model fits its tenant's slots when both of these hold:
 
@@ -783,10 +792,11 @@ delays a tenant inside its share at these stages. Urgent messages of
 several tenants can meet at these stages when they finish their
 comparisons in the same cycle, or when one of them waited for a job of
 its own tenant, and then the later ones wait. A tenant that owns the
-same slots in every bank and is not backlogged finishes its messages in
-cycles of its own slots. Another tenant finishes a message in such a
-cycle only while it is backlogged by two fully arrived contexts and takes
-a row outside its slots.
+same slots in every bank and is not backlogged has its rows granted only
+in cycles of its own slots. Another tenant has a row granted in such a
+cycle only while it is backlogged and the owner has no ready row in that
+bank, so its message can finish in the same cycle when it is backlogged
+by two fully arrived contexts.
 
 A tenant's records are also gated by its token bucket when
 ``BUCKET_RATE`` is not 0. The bucket is held full while ``BUCKET_RATE``
