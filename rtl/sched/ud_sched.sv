@@ -71,6 +71,8 @@ module ud_sched
   logic [NumTenants-1:0] queued;
   logic [NumBanks-1:0][NumTenants-1:0] bank_has_slot;
   logic [NumTenants-1:0] reserved;
+  logic [NumTenants-1:0][1:0] fit;
+  logic wheel_hold;
   logic [NumTenants-1:0][NumBanks-1:0] granted;
   logic [NumTenants-1:0][NumBanks-1:0] granted_prefix;
   logic [NumTenants-1:0][NumBanks-1:0] issued;
@@ -190,9 +192,11 @@ module ud_sched
     );
   end
 
-  assign queued_o = queued;
+  assign queued_o   = queued;
 
   // Bank arbiters and grant registers
+  assign wheel_hold = host_claim_i != '0;
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic [NumTenants-1:0] bank_ready;
     logic [NumTenants-1:0] bank_prefix_ready;
@@ -203,7 +207,7 @@ module ud_sched
       assign bank_prefix_ready[t] = prefix_ready[t][b];
     end
 
-    // A host claim takes the bank for one cycle and holds its wheel
+    // A host claim takes the bank for one cycle and holds every wheel
     ud_sched_bank u_bank (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -213,6 +217,7 @@ module ud_sched
         .backlogged_i  (backlogged_o),
         .weight_i      (weight),
         .hold_i        (host_claim_i[b]),
+        .wheel_hold_i  (wheel_hold),
         .grant_o       (bank_grant[b]),
         .grant_tenant_o(bank_tenant[b]),
         .grant_prefix_o(bank_prefix[b]),
@@ -315,14 +320,23 @@ module ud_sched
     end
   end
 
-  // Offer every tenant's oldest finished context to scoring on its own request. It is urgent while
-  // the tenant owns wheel slots and its queue is empty, because a tenant without slots has no
-  // latency to protect.
+  // Check which models fit their tenants' wheel slots
+  ud_sched_fit u_fit (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .wheel_i(wheel_i),
+      .desc_i (desc_i),
+      .fit_o  (fit)
+  );
+
+  // Offer every tenant's oldest finished context to scoring on its own request. It is urgent only
+  // while the tenant owns wheel slots, its model fits them and its queue is empty, so that a tenant
+  // with an oversized model or a burst never goes ahead of one inside its share.
   for (genvar t = 0; t < NumTenants; t++) begin : g_score
     always_comb begin
       score_req_o[t]        = '0;
       score_req_o[t].valid  = score_valid[t];
-      score_req_o[t].urgent = reserved[t] && !queued[t];
+      score_req_o[t].urgent = reserved[t] && fit[t][score_tag[t].slot] && !queued[t];
       score_req_o[t].tag    = score_tag[t];
       score_req_o[t].trees  = desc_i[t][score_tag[t].slot].trees;
     end
@@ -455,6 +469,13 @@ module ud_sched
     end
     return (mask & ~have) == '0;
   endfunction
+
+  for (genvar b = 1; b < NumBanks; b++) begin : g_check_phase
+    a_wheels_in_step :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_bank[b].u_bank.wheel_pos_q == g_bank[0].u_bank.wheel_pos_q)
+    else $error("ud_sched: wheel of bank %0d out of step with bank 0", b);
+  end
 
   for (genvar t = 0; t < NumTenants; t++) begin : g_check_score
     a_score_tenant :
