@@ -77,7 +77,13 @@ final line with its pass and fail counts.
        file latches the fault 120 cycles after its report, so messages
        that arrive in between are stopped by the scheduler's own fault
        flag alone. Each must be counted as a fault drop at once, with
-       none of its rows granted.
+       none of its rows granted. The urgency of every scoring request is
+       checked against the rule of the interface, with the fit check
+       computed from the driven wheel and descriptors, and
+       ``eight_tenants_wheel`` draws models that fit and models refused
+       for their rows or their trees. Grants follow one wheel position
+       for all banks, and owners served again in a slot held by another
+       bank's claim are counted.
    * - ``test-regs``
      - Unit
      - Register map, access errors, load-port decoding and responses
@@ -386,6 +392,24 @@ final line with its pass and fail counts.
      - Top
      - The same with tenant 0's messages one beat long and 8 or 9 cycles
        apart
+   * - ``share_oversized_beat``
+     - Top
+     - Tenant 0 with 32 trees of depth 3 in one row a bank inside its share
+       of two slots in eight, one-beat messages 8 or 9 cycles apart after a
+       long frame that seven oversized slot owners catch up on, six random
+       model sets: tenant 0's records identical to alone, latency at most
+       24 and within two cycles of alone. The other tenants must all miss
+       the fit check and overflow their queues, and tenant 0 must never
+       queue (see the design review, R9-1)
+   * - ``claim_wheel_step``
+     - Top
+     - Four tenants inside their shares, each owning the same slot in
+       eight of every bank, beside four tenants without slots that keep
+       every bank busy: each alone, all together, then 28 forced row
+       claims (one to seven in banks 1 to 7, each answered 258 to 284
+       cycles after its W beat), then all together and each alone again.
+       Records identical, latency at most 24 and within two cycles of
+       alone in every step (see the design review, R9-2)
    * - ``onnx-check``
      - Model
      - The reference model's class sums against onnxruntime

@@ -1,14 +1,5 @@
   // Tenant inside its share beside seven oversized slot owners, one-beat messages
 
-  // Tenant 0 has 32 complete depth-3 trees on the four little-endian fields of the one-beat
-  // type 0, four per bank in tree slots 0 to 3 and one row, subscribes to type 0 only and owns
-  // wheel slots i with i mod 8 below 2 in every bank. Tenants 1 to 7 own the other slots
-  // (tenant 1 + i mod 7), subscribe to both types and have random models of 8 or 16 trees of
-  // depth 3 to 5 in up to three rows per bank, larger than their shares. The feed runs at line
-  // rate: a frame of 40 type-1 messages of 56 or 64 bytes, idle cycles up to wheel phase 0, then
-  // 150 pairs of a one-beat type-0 frame and a one-message type-1 frame that closes bad with
-  // probability 0.2. Run 1 is tenant 0 alone, run 2 all eight.
-
   localparam int OversizedRounds = 6;
   localparam int OversizedLead = 40;
   localparam int OversizedPairs = 150;
