@@ -99,6 +99,7 @@ module tb_ud_sched;
 
   // Per tenant
   int ctx_seq[NumTenants][NumContexts];
+  logic [NumContexts-1:0] unreleased[NumTenants];
   int fewest_slots[NumTenants][NumBanks];
   longint model_cycle[NumTenants][2];
   logic [NumBanks-1:0][NumSlots-1:0] ctx_trees[NumTenants][NumContexts];
@@ -136,9 +137,13 @@ module tb_ud_sched;
   int refused_offers;
   int refused_rows;
   int refused_trees;
+  int refused_tokens;
+  int refused_behind;
   int unchecked_offers;
   int urgent_total;
   int refused_total;
+  int refused_tokens_total;
+  int refused_behind_total;
   int parallel_cycles;
 
   // Per tenant and bank
@@ -383,6 +388,8 @@ module tb_ud_sched;
     refused_offers = 0;
     refused_rows = 0;
     refused_trees = 0;
+    refused_tokens = 0;
+    refused_behind = 0;
     unchecked_offers = 0;
     parallel_cycles = 0;
     make_fields();
@@ -427,6 +434,7 @@ module tb_ud_sched;
       ctx_release[t].delete();
       release_due[t].delete();
       credit_due[t].delete();
+      unreleased[t] = '0;
       for (int k = 0; k < NumContexts; k++) begin
         ctx_seq[t][k]   = -1;
         ctx_trees[t][k] = '0;
@@ -774,19 +782,24 @@ module tb_ud_sched;
     void'(retire_order[t].pop_front());
   endfunction
 
-  // Check a scoring offer, urgent only while the tenant owns wheel slots, its queue is empty and
-  // the offer's model fits the tenant's slots
+  // Check a scoring offer, urgent only while the tenant owns wheel slots, its queue is empty, the
+  // offer's model fits the tenant's slots, it is not a token and every earlier record of the
+  // tenant admitted without urgency has been released
   function automatic void check_offer(int t);
     int s;
     bit slots;
     bit rows_ok;
     bit trees_ok;
+    bit token;
+    bit behind;
     bit expected;
     s = int'(score_req[t].tag.slot);
     slots = owns_slot(t);
     rows_ok = rows_fit(t, s);
     trees_ok = trees_fit(t, s);
-    expected = !queued[t] && slots && rows_ok && trees_ok;
+    token = score_req[t].tag.token;
+    behind = unreleased[t] != '0;
+    expected = !queued[t] && slots && rows_ok && trees_ok && !token && !behind;
     check(int'(score_req[t].tag.tenant) == t, $sformatf(
           "request %0d carries tenant %0d", t, score_req[t].tag.tenant));
     if (score_ready[t]) urgent_admits += int'(score_req[t].urgent);
@@ -798,24 +811,33 @@ module tb_ud_sched;
       return;
     end
     check(score_req[t].urgent == expected, $sformatf(
-          "tenant %0d slot %0d: urgent %0d with queued %0d, slots %0d, rows fit %0d, trees fit %0d",
+          {
+            "tenant %0d slot %0d: urgent %0d with queued %0d, slots %0d, rows fit %0d, ",
+            "trees fit %0d, token %0d, unreleased contexts %b"
+          },
           t,
           s,
           score_req[t].urgent,
           queued[t],
           slots,
           rows_ok,
-          trees_ok
+          trees_ok,
+          token,
+          unreleased[t]
           ));
 
-    // Count offers that could be urgent, by the outcome
+    // Count offers that could be urgent, by the outcome. Tokens and offers behind an unreleased
+    // record count only when that is the one reason for the refusal.
     if (!queued[t] && slots && score_req[t].urgent == expected) begin
       if (expected) begin
         urgent_offers++;
-      end else begin
+      end else if (!(rows_ok && trees_ok)) begin
         refused_offers++;
         refused_rows += int'(!rows_ok);
         refused_trees += int'(!trees_ok);
+      end else begin
+        refused_tokens += int'(token && !behind);
+        refused_behind += int'(behind && !token);
       end
     end
   endfunction
@@ -942,6 +964,7 @@ module tb_ud_sched;
   // Sample the outputs of this cycle
   function automatic void sample ();
     int admits;
+    logic [NumContexts-1:0] plain_admits[NumTenants];
     for (int b = 0; b < NumBanks; b++) begin
       if (grant_d1[b].valid) check_grant(b, grant_d1[b]);
       // Check that a claim takes the whole cycle and moves the slots behind it
@@ -974,15 +997,23 @@ module tb_ud_sched;
     // Take any number of requests in one cycle
     admits = 0;
     for (int t = 0; t < NumTenants; t++) begin
+      plain_admits[t] = '0;
       if (score_req[t].valid) begin
         check_offer(t);
         if (score_ready[t]) begin
           check_admit(t);
           admits++;
+          if (!score_req[t].urgent && !score_req[t].tag.token) begin
+            plain_admits[t][score_req[t].tag.ctx] = 1'b1;
+          end
         end
       end
     end
     if (admits >= 2) parallel_cycles++;
+
+    // Clear the released context after this cycle's offers, then mark the plain admissions
+    if (release_ctx.valid) unreleased[release_ctx.tenant][release_ctx.ctx] = 1'b0;
+    for (int t = 0; t < NumTenants; t++) unreleased[t] |= plain_admits[t];
 
     if (fault.valid) begin
       faults_seen++;
@@ -1169,13 +1200,19 @@ module tb_ud_sched;
                urgent_offers, refused_offers, refused_rows,
                $sformatf("%0d on trees), %0d unchecked after a model change", refused_trees,
                          unchecked_offers));
+      $display("  %0d refused as tokens, %0d refused behind an unreleased record", refused_tokens,
+               refused_behind);
     end
     urgent_total += urgent_offers;
     refused_total += refused_offers;
+    refused_tokens_total += refused_tokens;
+    refused_behind_total += refused_behind;
     if (tc.fit_mix) begin
       check(urgent_offers > 0, "no urgent offer");
       check(refused_rows > 0, "no offer refused urgency on rows");
       check(refused_trees > 0, "no offer refused urgency on trees");
+      check(refused_tokens > 0, "no token refused urgency");
+      check(refused_behind > 0, "no offer refused urgency behind an unreleased record");
     end
     if (tc.parallel) begin
       check(parallel_cycles > 0, "no cycle with two admissions");
@@ -1266,6 +1303,8 @@ module tb_ud_sched;
     failed = 0;
     urgent_total = 0;
     refused_total = 0;
+    refused_tokens_total = 0;
+    refused_behind_total = 0;
 
     c = base_cfg("one_tenant", 101);
     c.tenants = 1;
@@ -1609,8 +1648,9 @@ module tb_ud_sched;
     end
 
     foreach (list[i]) run_test(list[i], passed, failed);
-    $display("%0d urgent offers, %0d refused as the model does not fit", urgent_total,
-             refused_total);
+    $display("%0d urgent offers, %0d refused as the model does not fit, %s", urgent_total,
+             refused_total, $sformatf("%0d as tokens, %0d behind an unreleased record",
+                                      refused_tokens_total, refused_behind_total));
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
