@@ -85,6 +85,8 @@ class ud_tb_tests;
       "share_case_b_beat": test_share_case_b_beat();
       "share_oversized_beat": test_share_oversized_beat();
       "claim_wheel_step": test_claim_wheel_step();
+      "share_commit_raise": test_share_commit_raise();
+      "share_token_close": test_share_token_close();
       default: env.log.error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1215,4 +1217,5 @@ class ud_tb_tests;
   `include "ud_tb_tests_admission.svh"
   `include "ud_tb_tests_oversized.svh"
   `include "ud_tb_tests_wheel.svh"
+  `include "ud_tb_tests_urgency.svh"
 endclass
