@@ -907,7 +907,10 @@ sub-banks and the adder entry, without the RTL.
        job, and enter the adder ahead of it, eight cycles later than
        alone.
      - Isolation breach
-     - Fixed. Tokens are never urgent.
+     - Fixed. Tokens are never urgent. The score unit still raises a
+       token when a younger record of its tenant is admitted as urgent,
+       so at most one token a tenant can go ahead. Listed as a known
+       issue.
      - ``test-sched`` (urgency model). No top-level test of the swept
        close
    * - R9-6

@@ -126,6 +126,8 @@ test that `make test` runs on seed 1.
 | Isolation, the same eight tenants each owning the same slots in every bank | 24 cycles, alone + 2, records identical | 15 to 22 cycles, equal alone and shared, records identical | `share_case_a_aligned` |
 | Isolation, a 32-tree tenant inside its share beside seven oversized tenants that subscribe to every message, four random model sets | 24 cycles, alone + 2, records identical | 16 cycles alone and shared, records identical, none later than alone | `share_case_b` |
 | Isolation, the same with one-beat messages 8 or 9 cycles apart | 24 cycles, alone + 2, records identical | 22 and 22 cycles, records identical, none later than alone | `share_case_b_beat` |
+| Isolation, a 32-tree tenant inside its share with one-beat messages beside seven oversized slot owners that have caught up on a long frame, six random model sets | 24 cycles, alone + 2, records identical | 22 cycles alone and shared, 900 records identical, none later than alone | `share_oversized_beat` |
+| Isolation of four tenants inside their shares, alone, beside four tenants without slots, after 28 forced row claims in banks 1 to 7, and alone again | 24 cycles, alone + 2, records identical | 22 cycles for each tenant in every step, records identical, writes answered 258 cycles after their W beat | `claim_wheel_step` |
 | Isolation of a tenant briefly backlogged by two arrived contexts, beside seven saturating tenants | records identical, none later than alone | 23 and 23 cycles, 720 records identical, none later than alone | `share_priority` |
 | Fairness, weights 3:3:3:3 and 1:2:3:6, mixed row fill | within 5% of weight over 10,000-message windows | within 0.01% over five windows each | `fairness_equal`, `fairness_weighted` |
 | Overload, 2,048 nodes in 106 rows per message (DR-9) | drops counted, tenant inside its share unchanged | 3,139 of 9,200 dropped and counted, 1,150 records identical to alone | `overload_partial` |
@@ -380,21 +382,43 @@ probe or by reading the design. Every feature is built.
   22 alone, with identical records. No arbitration fixes this at one
   record a cycle, so the fit rule asks a tenant inside its share to own
   the same slots in every bank (`share_case_a_aligned` meets both
-  targets). Forced row claims can leave the banks' wheels at different
-  slots, with the same effect.
+  targets).
 - Isolation under forced row writes (`claim_row_bound`): every row write
   is answered within the interface's 320 cycles, but when the slot owners
   of a bank use every one of its cycles, each forced claim moves all of
   their slots one cycle later for good. With four claims in one run the
-  watched tenant reaches 24 cycles against 17 alone, and other tenants 20
-  to 26. Claims in some banks also leave the banks' wheels at different
-  slots, so that tenants inside their shares finish in the same cycle and
-  meet at the output. A single-port node memory at full use cannot take a write
+  watched tenant reaches 22 cycles against 17 alone. A single-port node
+  memory at full use cannot take a write
   without taking a cycle from some tenant, so the fit rule of the
   interface asks a tenant inside its share to leave one owned slot of
   each bank without a ready row in every 256 cycles. Restoring the
   wheel's phase in later idle cycles would confine the loss to one busy
   period and was not built.
+- Isolation against short bursts (review row R9-3): tenants whose
+  models pass the fit check but that send two messages back to back are
+  backlogged by two arrived contexts, take rows outside their slots and
+  can finish in the cycle of a tenant inside its share. Their messages
+  are still urgent, so with seven such tenants the round robin at
+  admission can make the watched tenant six cycles later than alone, by
+  working the case through the design. A third rank for urgent messages
+  with a row granted outside their slots, in the score unit and at the
+  output, was not built. No test has this case yet.
+- Isolation at the output after cancels (review row R9-6): urgent records
+  of tenants inside their shares wait behind their own cancels after a
+  bad frame, and when the cancels end, several tenants have urgent heads
+  at once, so a record of the watched tenant can wait up to seven cycles
+  in the output's first class. Ranking first only the records that reach
+  an empty queue with no cancels pending was not built. No test has this
+  case yet.
+- Isolation at a leaf sub-bank (review row R9-9): tenants inside their
+  shares that each keep two trees in one leaf sub-bank and finish in
+  consecutive cycles queue their reads there, so the last of four
+  tenants reads three cycles later than alone. The fit rule limits trees
+  per tenant only. Found by reading the design, no test.
+- Tokens raised by a record: a token is never urgent, but the score unit
+  raises it when a younger record of its tenant is admitted as urgent,
+  so that token can still enter the adder ahead of another tenant's
+  urgent message, at most one token a tenant.
 - Tokens: a dropped message passes scoring admission and its tenant's
   output queue as a token, so a tenant's drops take admissions and
   output-queue entries like records. A faulted tenant at a high message
