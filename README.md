@@ -106,12 +106,12 @@ test that `make test` runs on seed 1.
 | Latency, eight tenants at their share, line rate, a bad frame and two table loads | 24 cycles, records match the model | 22 cycles, 4,562 records matched, no drops | `release_share` |
 | Isolation, alone and beside seven saturating tenants and a table load | alone + 2, records identical | 23 and 24 cycles, 716 records identical | `isolation_seven` |
 | Isolation, alone and beside six saturating tenants, a bursting tenant and a table load | alone + 2, records identical | 23 and 24 cycles, 635 records identical | `isolation_load` |
-| Isolation with the saturating tenants' frames closing bad (644 cancels) | alone + 2, records identical | 23, 23 and 23 cycles | `dr7_isolation_bad_frame` |
+| Isolation with the saturating tenants' frames closing bad (648 cancels) | alone + 2, records identical | 23, 23 and 23 cycles | `dr7_isolation_bad_frame` |
 | Isolation beside forced host row writes under saturation | alone + 2, records identical | 22 and 22 cycles, 280 records identical, row writes answered 258 cycles after their W beat | `host_claim_rows` |
 | Isolation beside forced host leaf writes to a sub-bank read in every cycle | alone + 2, records identical | 22 and 22 cycles, 280 records identical | `host_claim_leaves` |
 | Row writes while every slot owner of the bank uses every cycle with an empty queue | answered within 320 cycles of the W beat, watched tenant alone + 2 | writes answered in 258 to 320 cycles, 512 records identical, 24 cycles against 17 alone (missed, see known issues) | `claim_row_bound` |
 | Leaf writes while tenants inside their shares read the sub-bank in every cycle | answered within 318 cycles of the W beat, watched tenant alone + 2 | writes answered in 258 to 318 cycles, 512 records identical, 19 cycles against 17 alone | `claim_leaf_bound` |
-| Drops in per-tenant order: bad frames, truncations, a fault and queue overflow under gateway stalls up to 1,511 cycles | records and counted drops a prefix of the subscribed messages at every record and counter poll | 0 order violations in 1,853 polls, 1,818 records and 2,646 drops, totals equal `SUBSCRIBED` | `drop_order` |
+| Drops in per-tenant order: bad frames, truncations, a fault and queue overflow under gateway stalls up to 1,511 cycles | records and counted drops a prefix of the subscribed messages at every record and counter poll | 0 order violations in 1,853 polls, 1,817 records and 2,647 drops, totals equal `SUBSCRIBED` | `drop_order` |
 | Isolation of a tenant briefly backlogged by two arrived contexts, beside forced row writes at 16 of 16 phases (R4-1) | alone + 2, records identical | 21, 21 and 22 cycles, 768 records identical | `review_claim_isolation` |
 | Throughput, one tenant with 64 full rows, back-to-back 64-byte messages | zero drops | zero drops, 600 records | `throughput` |
 | Throughput, eight tenants with 256-node models | zero drops | zero drops, 9,600 records | `throughput_eight` |
@@ -130,7 +130,7 @@ test that `make test` runs on seed 1.
 | Isolation of four tenants inside their shares, alone, beside four tenants without slots, after 28 forced row claims in banks 1 to 7, and alone again | 24 cycles, alone + 2, records identical | 22 cycles for each tenant in every step, records identical, writes answered 258 cycles after their W beat | `claim_wheel_step` |
 | Isolation of a tenant briefly backlogged by two arrived contexts, beside seven saturating tenants | records identical, none later than alone | 23 and 23 cycles, 720 records identical, none later than alone | `share_priority` |
 | Fairness, weights 3:3:3:3 and 1:2:3:6, mixed row fill | within 5% of weight over 10,000-message windows | within 0.01% over five windows each | `fairness_equal`, `fairness_weighted` |
-| Overload, 2,048 nodes in 106 rows per message (DR-9) | drops counted, tenant inside its share unchanged | 3,139 of 9,200 dropped and counted, 1,150 records identical to alone | `overload_partial` |
+| Overload, 2,048 nodes in 106 rows per message (DR-9) | drops counted, tenant inside its share unchanged | 3,138 of 9,200 dropped and counted, 1,150 records identical to alone | `overload_partial` |
 | Prefix resolution, leading bytes that settle every compare | a beat early | 3 cycles earlier than tied bytes, with two idle cycles before the last beat | `prefix_early` |
 | Model loads and commits under traffic | other tenants unchanged | 1,123 records a tenant identical, worst latency 22 with and without loads | `host_load` |
 | One tenant, random 32-tree model, random messages at line rate | every record matches | 2,122 records matched | `random_line_rate` |
