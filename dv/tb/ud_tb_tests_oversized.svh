@@ -82,7 +82,7 @@
 
     // Wheel: tenant 0 owns slots i mod 8 below 2, the others slot i as 1 + i mod 7
     foreach (owner[b, i]) owner[b][i] = (i % 8 < 2) ? 0 : 1 + i % 7;
-    foreach (slot_owner[s]) slot_owner[s] = (s < 4) ? 0 : (s < 14) ? (s - 2) / 2 : s - 7;
+    foreach (slot_owner[s]) slot_owner[s] = (s < 4) ? 0 : (s < 14) ? (s - 2) / 2 : s - 8;
 
     // Tenant 0: complete depth-3 trees in tree slots 0 to 3 of every bank, one row per bank
     foreach (models[t]) models[t] = null;
