@@ -899,8 +899,8 @@ sub-banks and the adder entry, without the RTL.
      - Fixed. A record is not urgent while an earlier record of its
        tenant that was admitted without urgency has not been written
        into the output queue.
-     - ``test-sched`` (urgency model). No top-level test of the commit
-       case
+     - ``share_commit_raise`` (top level, fails without the rule),
+       ``test-sched`` (urgency model)
    * - R9-5
      - A frame with two messages of each of seven fitting tenants closes
        bad. Their 14 tokens are urgent, older than the watched tenant's
@@ -911,8 +911,8 @@ sub-banks and the adder entry, without the RTL.
        token when a younger record of its tenant is admitted as urgent,
        so at most one token a tenant can go ahead. Listed as a known
        issue.
-     - ``test-sched`` (urgency model). No top-level test of the swept
-       close
+     - ``share_token_close`` (top level, fails without the rule),
+       ``test-sched`` (urgency model)
    * - R9-6
      - Seven fitting tenants whose frame closed bad hold urgent records
        behind their own cancels. When the cancels are sent, all seven

@@ -401,6 +401,21 @@ final line with its pass and fail counts.
        24 and within two cycles of alone. The other tenants must all miss
        the fit check and overflow their queues, and tenant 0 must never
        queue (see the design review, R9-1)
+   * - ``share_commit_raise``
+     - Top
+     - A tenant inside its share beside a tenant that commits from a model
+       with six trees in the watched tenant's leaf sub-bank to a fitting
+       model, with messages on the old model still in scoring when the
+       first one on the new model is admitted, over 78 phases: records
+       identical to alone, latency at most 24 and within two cycles of
+       alone (see the design review, R9-4)
+   * - ``share_token_close``
+     - Top
+     - The same tenant beside seven fitting tenants whose two-message
+       frames close bad, the close swept one cycle at a time so that their
+       tokens are admitted just before the watched tenant's job: no token
+       urgent, drops as the model counts them, records identical and
+       latency within the targets (see the design review, R9-5)
    * - ``claim_wheel_step``
      - Top
      - Four tenants inside their shares, each owning the same slot in

@@ -128,6 +128,8 @@ test that `make test` runs on seed 1.
 | Isolation, the same with one-beat messages 8 or 9 cycles apart | 24 cycles, alone + 2, records identical | 22 and 22 cycles, records identical, none later than alone | `share_case_b_beat` |
 | Isolation, a 32-tree tenant inside its share with one-beat messages beside seven oversized slot owners that have caught up on a long frame, six random model sets | 24 cycles, alone + 2, records identical | 22 cycles alone and shared, 900 records identical, none later than alone | `share_oversized_beat` |
 | Isolation of four tenants inside their shares, alone, beside four tenants without slots, after 28 forced row claims in banks 1 to 7, and alone again | 24 cycles, alone + 2, records identical | 22 cycles for each tenant in every step, records identical, writes answered 258 cycles after their W beat | `claim_wheel_step` |
+| Isolation beside a tenant that commits from an oversized model to a fitting one while jobs on the old model are in scoring, 78 commit and message phases | 24 cycles, alone + 2, records identical | 22 cycles alone and shared, records identical, the case reached in 78 of 78 phases | `share_commit_raise` |
+| Isolation beside seven fitting tenants whose two-message frames close bad, the close swept over 74 phases | 24 cycles, alone + 2, records identical | 22 cycles alone and shared, records identical, 974 tokens none urgent, 228 admitted within four cycles before the watched tenant's | `share_token_close` |
 | Isolation of a tenant briefly backlogged by two arrived contexts, beside seven saturating tenants | records identical, none later than alone | 23 and 23 cycles, 720 records identical, none later than alone | `share_priority` |
 | Fairness, weights 3:3:3:3 and 1:2:3:6, mixed row fill | within 5% of weight over 10,000-message windows | within 0.01% over five windows each | `fairness_equal`, `fairness_weighted` |
 | Overload, 2,048 nodes in 106 rows per message (DR-9) | drops counted, tenant inside its share unchanged | 3,138 of 9,200 dropped and counted, 1,150 records identical to alone | `overload_partial` |
@@ -211,7 +213,7 @@ groups of 1,000, in 2 instead of 16 minutes.
 | Top | Size | Cells | Setup slack (ps, WC) | Hold slack (ps, BC) | Output hold slack (ps, BC, reported only) | Peak memory | Target |
 |---|---|---|---|---|---|---|---|
 | `ud_ingress` | full | 74,821 | +621.7 | +40.2 | -89.5 | 0.56 GiB | `make synth` |
-| `ud_sched` | full, eight tenants linked | 609,064 | +217.1 | +19.1 | -89.5 | 3.45 GiB | `make synth` |
+| `ud_sched` | full, eight tenants linked | 679,544 | +152.0 | +19.1 | -89.5 | 3.74 GiB | `make synth` |
 | `ud_sched_tenant` | one of eight | 68,681 | +130.2 | +36.9 | -88.1 | 0.63 GiB | `make synth` |
 | `ud_cmp` | full, eight banks linked | 943,219 | +621.3 | +30.8 | -89.5 | 4.58 GiB | `make synth` |
 | `ud_cmp_bank` | one of eight | 117,902 | +715.9 | +30.8 | -89.5 | 0.80 GiB | `make synth` |
@@ -220,7 +222,7 @@ groups of 1,000, in 2 instead of 16 minutes.
 | `ud_decide` | full | 5,341 | +480.3 | +48.8 | -84.5 | 0.27 GiB | `make synth` |
 | `ud_egress` | full | 118,323 | +60.7 | +36.2 | -89.5 | 0.73 GiB | `make synth` |
 | `ud_regs` | full | 126,709 | +633.2 | +36.9 | -89.5 | 0.88 GiB | `make synth` |
-| `ud_top` | full, eight units linked | 2,323,291 | +371.7 | +19.1 | -89.5 | 9.02 GiB | `make synth` |
+| `ud_top` | full, eight units linked | 2,393,771 | +371.7 | +19.1 | -89.5 | 9.24 GiB | `make synth` |
 
 Cells are leaf instances after repair, RAM macros included, as OpenSTA
 counts them. Every row comes from one `make synth` run on this build's
@@ -230,9 +232,10 @@ against the -128 ps minimum output delay, and the layouts repair it (see
 Layout). Per-tenant scoring jobs took `ud_score` from 88,774 to 223,054
 cells, nearly all of it the per-job partial sums of the eight leaf banks,
 and its worst path now runs from the descriptor inputs through the
-adder-entry read of the base scores. The worst path of `ud_sched` starts
-at a registered ingress input, and the unit went from +173.7 to +217.1 ps
-with the one-a-cycle admission pick gone.
+adder-entry read of the base scores. The fit check of urgency
+(`ud_sched_fit`) took `ud_sched` from 609,064 to 679,544 cells. Its worst
+path still starts at a registered ingress input and runs through a
+tenant, at +152.0 ps against +217.1 ps in the previous build's run.
 
 The inputs of `ud_sched` that come straight from flops of the sending
 unit take a registered input budget of 500 ps (the ingress record from
@@ -260,7 +263,7 @@ windows from 25,504 to 14,304 gates. This build's three-row windows take
 |---|---|---|
 | `ud_cmp` (eight banks) | 749,943 | lanes with their field muxes 353,536, bank logic 186,728, vector muxes 138,240, leaf masks 67,328 |
 | `ud_sched`, before the row-table change | 747,661 | eight tenants 707,480 (each 88,435: row windows 25,504, queue 10,710), bank arbiters 19,288, row tables 10,212 |
-| `ud_sched`, this build | 718,719 | eight tenants 674,896 (each 84,362: contexts 39,984, row windows 14,896, queue 10,522, issue 9,237), bank arbiters 19,328, row tables 10,212 |
+| `ud_sched`, this build | 832,064 | eight tenants 674,896 (each 84,362: contexts 39,984, row windows 14,896, queue 10,522, issue 9,237), fit check 113,024, bank arbiters 19,328, row tables 10,212 |
 | `ud_leafvec` | 408,784 | leaf-vector flops and merge 405,856, finders 2,928 |
 | `ud_regs` | 106,213 | eight tenants 82,000, global registers 17,414, load port 5,834 |
 | `ud_ingress` | 71,597 | field extractors 41,280, parser 30,317 |
@@ -271,8 +274,8 @@ windows from 25,504 to 14,304 gates. This build's three-row windows take
 Each row comes from the `make synth` run in the table above, except the
 scheduler's row before the row-table change, which comes from the same
 script on that build. In mapped cells the scheduler went from 621,507
-before the row-table change to 594,090 after it, and is 609,064 in this
-build.
+before the row-table change to 594,090 after it, was 609,064 in the
+previous build and is 679,544 in this one.
 
 ## Layout
 
