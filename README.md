@@ -418,6 +418,11 @@ probe or by reading the design. Every feature is built.
   consecutive cycles queue their reads there, so the last of four
   tenants reads three cycles later than alone. The fit rule limits trees
   per tenant only. Found by reading the design, no test.
+- Scheduler size: the fit check of urgency counts every window of eight
+  wheel slots for every bank and tenant in one cycle, 113,024 generic
+  gates (about 70,000 cells). Scanning one window a cycle would take a
+  small fraction of that, but a write to `WHEEL` would then take up to
+  64 cycles to reach urgency. It was not built.
 - Tokens raised by a record: a token is never urgent, but the score unit
   raises it when a younger record of its tenant is admitted as urgent,
   so that token can still enter the adder ahead of another tenant's
