@@ -287,7 +287,7 @@ microarchitecture from the one configuration struct, with two banks of
 four rows of four lanes, four tree slots, two tenants with two contexts
 and an eight-entry queue each, four message types of four fields, eight
 classes, 64 leaf words and four output records. At that size the flow's
-synthesis maps the whole top to 95,734 cells (`make gates`), which is
+synthesis maps the whole top to 101,332 cells (`make gates`), which is
 why it is not laid out whole. Smaller tree-slot, class, queue or output
 counts would need width changes in several units, which were not made.
 At the layout size every address and field is packed by its counts:
@@ -329,7 +329,7 @@ out with a hold margin of 30 ps (`syn/config.mk`).
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `ud_ingress` | 11,216 | 1,343 | 0 | 36.0% | +607.0 | +3.8 | +33.7 | 0 | 0 | 62 min, 2 threads | 4.17 GiB |
 | `ud_decide` | 5,934 | 682 | 0 | 38.7% | +534.7 | +20.3 | +36.7 | 0 | 0 | 15 min, 2 threads | 2.38 GiB |
-| `ud_sched` | 26,291 | 3,251 | 16 (1,634 µm²) | 38.9% | +436.2 | +9.1 | +54.8 | 0 | 0 | 115 min, 2 threads | 9.1 GiB |
+| `ud_sched` | 32,315 | 3,875 | 16 (1,634 µm²) | 39.1% | +515.2 | +8.8 | +66.8 | 0 | 0 | 100 min, 4 threads | 12.0 GiB |
 | `ud_cmp` | 11,613 | 1,255 | 8 (545 µm²) | 37.6% | +712.2 | +12.7 | +20.2 | 0 | 0 | 63 min, 2 threads | 4.33 GiB |
 | `ud_leafvec` | 8,430 | 1,146 | 0 | 38.5% | +1,034.3 | +8.3 | +16.8 | 0 | 0 | 32 min, 2 threads | 3.41 GiB |
 | `ud_score` | 23,137 | 2,999 | 8 (1,405 µm²) | 37.9% | +411.6 | +34.0 | +64.4 | 0 | 0 | 98 min, 2 threads | 8.3 GiB |
@@ -337,9 +337,12 @@ out with a hold margin of 30 ps (`syn/config.mk`).
 | `ud_regs` | 19,919 | 2,481 | 0 | 40.7% | +710.3 | +21.1 | +29.3 | 0 | 0 | 65 min, 2 threads | 6.25 GiB |
 
 The run time is the flow's wall time, with three flows of two threads
-each sharing the machine with tests and synthesis. The peak memory is
-that of the detailed router, so `make pnr` runs one flow at a time by
-default.
+each sharing the machine with tests and synthesis, except `ud_sched`,
+which is this build's layout of its RTL with the fit check and the shared
+wheel hold, run alone with four threads beside `make synth` and tests.
+The other units' RTL did not change, so their layouts of the previous
+build stand. The peak memory is that of the largest flow step, so
+`make pnr` runs one flow at a time by default.
 
 `make gates` synthesizes the top at the layout size in the flow and
 checks its netlist twice. The smoke test runs in Verilator with the
@@ -353,7 +356,7 @@ cycles after it. The fakeram and fakeregfile macros use the models in
 `dv/gates` in both runs.
 
 `make gates` passed on this build's RTL, whose layout-size netlist has
-95,734 cells. The smoke test matched its 8 records, and the reset check
+101,332 cells. The smoke test matched its 8 records, and the reset check
 found every control output known in each checked cycle. The testbench's
 net probe is left out of the gate-level build, because the netlist has
 no inter-unit nets. With the reset held high instead, the same reset
