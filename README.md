@@ -140,26 +140,20 @@ test that `make test` runs on seed 1.
 | Leaf reads of two tenants outside their leaf ranges in the same cycle and 1 to 3 cycles apart | each violating tenant faulted alone, others' records identical | both tenants latch cause 3 with their own address in every run, 740 checks passed | `fault_leaf_pair` |
 | Reference model against onnxruntime | exact sums | 2,142 vectors equal | `onnx-check` |
 
-A clean-clone run of `.ci/run` (empty HOME, pinned to four cores with
-`taskset`) on this build's RTL and tests shared the machine with three
-layouts and `make synth`. It ran lint in 134 s and test in 1,575 s. Its
-`make test` ended with `569 passed, 3 failed`, the three being the
-listed known issues `bubble_one_beat`, `claim_row_bound` and
-`share_case_a`, over 64 top-level test runs, the unit, model and
-output-bench suites, and the onnxruntime check. The kernel then stopped
-its `make elab` for lack of memory, and the run was stopped when its
-`make coverage` had printed its pass, to keep memory for the layouts. On
-the same RTL, `make elab` (456,725 cells, every check passed) and
-`make formal` (15 of 15 jobs, 450 s for the longest) passed in the
-working tree, and `make mutants` passed in 842 s on the CI run's clone
-with four mutants at a time. The whole `.ci/run` was not run again after
-that, so its total time on this build was not measured, nor was it
-measured on two cores. The previous build's clean-clone run pinned to
-two cores took 139 s for lint and 3,717 s for test, and its CPU time
-put the whole run at 92 to 100 minutes or more on two idle cores.
+A clean-clone run of `.ci/run` (empty HOME, eight cores, beside the
+end of this build's `ud_sched` layout) on this build's RTL and tests
+passed in 2,472 s: lint 98 s, test 845 s, elab 141 s, coverage 4 s,
+formal 305 s and mutants 1,056 s. Its `make test` ended with
+`573 passed, 3 failed`, the three being the listed known issues
+`bubble_one_beat`, `claim_row_bound` and `share_case_a`, over 68
+top-level test runs, the unit, model and output-bench suites, and the
+onnxruntime check. The run was not measured on two cores. The previous
+build's clean-clone run pinned to two cores took 139 s for lint and
+3,717 s for test, and its CPU time put the whole run at 92 to 100
+minutes or more on two idle cores.
 
-`make coverage` measured 99.0% of RTL lines (2,229 of 2,252) and 98.3% of
-branches (1,376 of 1,400) as Verilator counts them, and every one of the
+`make coverage` measured 99.0% of RTL lines (2,289 of 2,312) and 98.3% of
+branches (1,409 of 1,433) as Verilator counts them, and every one of the
 53 cover properties of the test plan's cover points was hit, with no
 waiver. `make formal` runs 15 SymbiYosys jobs (see the test plan), and
 all 15 pass. `make mutants` runs the 30 planted faults of
@@ -377,9 +371,9 @@ probe or by reading the design. Every feature is built.
   without a margin and is laid out with a 30 ps hold margin. The budget
   takes no account of the clock tree that joins the units at the top,
   which is not built here.
-- CI time: the whole `.ci/run` of this build was not measured in one
-  run, and it has not been measured on two cores. From the previous
-  build's CPU time it needs 92 to 100 minutes or more on two idle cores.
+- CI time: the whole `.ci/run` took 2,472 s on eight cores, and it has
+  not been measured on two cores. From an earlier build's CPU time it
+  needs 92 to 100 minutes or more on two idle cores.
 - Isolation of tenants whose slots differ between banks (`share_case_a`):
   eight tenants that meet the other fit conditions, each owning one slot
   in eight of every bank but a different slot in each bank, finish every
