@@ -82,7 +82,6 @@
 
     // Wheel: tenant 0 owns slots i mod 8 below 2, the others slot i as 1 + i mod 7
     foreach (owner[b, i]) owner[b][i] = (i % 8 < 2) ? 0 : 1 + i % 7;
-    foreach (slot_owner[s]) slot_owner[s] = (s < 4) ? 0 : (s < 14) ? (s - 2) / 2 : s - 8;
 
     // Tenant 0: complete depth-3 trees in tree slots 0 to 3 of every bank, one row per bank
     foreach (models[t]) models[t] = null;
@@ -142,6 +141,10 @@
     end
     env.board.overflow_ok = '{default: 1'b1};
     env.board.overflow_ok[0] = 1'b0;
+
+    // Name the owner of every tree slot from the partitions
+    foreach (slot_owner[s]) slot_owner[s] = -1;
+    foreach (part[t]) for (int s = part[t][2]; s <= part[t][3]; s++) slot_owner[s] = t;
 
     // One frame of 40 type-1 messages, then pairs of a one-beat type-0 frame and a type-1 frame
     begin

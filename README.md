@@ -109,7 +109,7 @@ test that `make test` runs on seed 1.
 | Isolation with the saturating tenants' frames closing bad (648 cancels) | alone + 2, records identical | 23, 23 and 23 cycles | `dr7_isolation_bad_frame` |
 | Isolation beside forced host row writes under saturation | alone + 2, records identical | 22 and 22 cycles, 280 records identical, row writes answered 258 cycles after their W beat | `host_claim_rows` |
 | Isolation beside forced host leaf writes to a sub-bank read in every cycle | alone + 2, records identical | 22 and 22 cycles, 280 records identical | `host_claim_leaves` |
-| Row writes while every slot owner of the bank uses every cycle with an empty queue | answered within 320 cycles of the W beat, watched tenant alone + 2 | writes answered in 258 to 320 cycles, 512 records identical, 24 cycles against 17 alone (missed, see known issues) | `claim_row_bound` |
+| Row writes while every slot owner of the bank uses every cycle with an empty queue | answered within 320 cycles of the W beat, watched tenant alone + 2 | writes answered in 258 to 320 cycles, 512 records identical, 22 cycles against 17 alone (missed, see known issues) | `claim_row_bound` |
 | Leaf writes while tenants inside their shares read the sub-bank in every cycle | answered within 318 cycles of the W beat, watched tenant alone + 2 | writes answered in 258 to 318 cycles, 512 records identical, 19 cycles against 17 alone | `claim_leaf_bound` |
 | Drops in per-tenant order: bad frames, truncations, a fault and queue overflow under gateway stalls up to 1,511 cycles | records and counted drops a prefix of the subscribed messages at every record and counter poll | 0 order violations in 1,853 polls, 1,817 records and 2,647 drops, totals equal `SUBSCRIBED` | `drop_order` |
 | Isolation of a tenant briefly backlogged by two arrived contexts, beside forced row writes at 16 of 16 phases (R4-1) | alone + 2, records identical | 21, 21 and 22 cycles, 768 records identical | `review_claim_isolation` |
@@ -388,8 +388,8 @@ probe or by reading the design. Every feature is built.
   of a bank use every one of its cycles, each forced claim moves all of
   their slots one cycle later for good. With four claims in one run the
   watched tenant reaches 22 cycles against 17 alone. A single-port node
-  memory at full use cannot take a write
-  without taking a cycle from some tenant, so the fit rule of the
+  memory at full use cannot take a write without taking a cycle from
+  some tenant, so the fit rule of the
   interface asks a tenant inside its share to leave one owned slot of
   each bank without a ready row in every 256 cycles. Restoring the
   wheel's phase in later idle cycles would confine the loss to one busy
