@@ -80,6 +80,8 @@ package ud_pkg;
   localparam int unsigned LeafWords = UdCfg.leaf_words;
   localparam int unsigned OutDepth = UdCfg.out_depth;
   localparam int unsigned NumSubBanks = 2;
+  // Leaf reads of one sub-bank in a cycle, each from its own copy of the sub-bank
+  localparam int unsigned LeafReads = 2;
   localparam int unsigned RowTrees = 4;
   localparam int unsigned NumLeaves = 64;
   localparam int unsigned MaxDepth = 6;
@@ -328,6 +330,7 @@ package ud_pkg;
   typedef struct packed {
     logic                              valid;
     logic                              urgent;
+    logic                              on_time;
     ud_tag_t                           tag;
     logic [NumBanks-1:0][NumSlots-1:0] trees;
   } ud_score_req_t;
@@ -336,6 +339,7 @@ package ud_pkg;
   typedef struct packed {
     logic                            valid;
     logic                            urgent;
+    logic                            on_time;
     logic                            fault;
     ud_tag_t                         tag;
     logic [NoutW-1:0]                nout;
@@ -357,6 +361,7 @@ package ud_pkg;
   typedef struct packed {
     logic    valid;
     logic    urgent;
+    logic    on_time;
     logic    fault;
     ud_tag_t tag;
     ud_rec_t rec;

@@ -51,7 +51,7 @@ TOP_TESTS := smoke:1 fields:1 ties:1 depth:1 dr1_back_to_back:1 random_line_rate
   reset_sweep:1 fault_leaf_pair:1 throughput_noslot:1 throughput_noslot_seven:1 \
   throughput_noslot_leaf:1 throughput_slot_blocks:1 share_case_a:1 share_case_a_aligned:1 \
   share_case_b:1 share_case_b_beat:1 share_oversized_beat:1 claim_wheel_step:1 \
-  share_commit_raise:1 share_token_close:1
+  share_commit_raise:1 share_token_close:1 share_burst_owners:1 share_leaf_pairs:1
 
 # Split the list between the two models
 ifeq ($(COVERAGE),1)

@@ -87,6 +87,8 @@ class ud_tb_tests;
       "claim_wheel_step": test_claim_wheel_step();
       "share_commit_raise": test_share_commit_raise();
       "share_token_close": test_share_token_close();
+      "share_burst_owners": test_share_burst_owners();
+      "share_leaf_pairs": test_share_leaf_pairs();
       default: env.log.error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1218,4 +1220,6 @@ class ud_tb_tests;
   `include "ud_tb_tests_oversized.svh"
   `include "ud_tb_tests_wheel.svh"
   `include "ud_tb_tests_urgency.svh"
+  `include "ud_tb_tests_burst.svh"
+  `include "ud_tb_tests_leafpair.svh"
 endclass
