@@ -85,6 +85,7 @@ module tb_ud_sched;
   ud_row_wr_t row_writes[$];
   ud_grant_t grant_d1[NumBanks];
   ud_grant_t grant_d2[NumBanks];
+  bit own_d1[NumBanks];
   logic [NumBanks-1:0] claim_d1;
   logic [NumBanks-1:0] claim_d2;
   logic [NumTenants-1:0] backlogged_d1;
@@ -100,6 +101,7 @@ module tb_ud_sched;
   // Per tenant
   int ctx_seq[NumTenants][NumContexts];
   logic [NumContexts-1:0] unreleased[NumTenants];
+  logic [NumContexts-1:0] unreleased_late[NumTenants];
   int fewest_slots[NumTenants][NumBanks];
   longint model_cycle[NumTenants][2];
   logic [NumBanks-1:0][NumSlots-1:0] ctx_trees[NumTenants][NumContexts];
@@ -139,6 +141,10 @@ module tb_ud_sched;
   int refused_trees;
   int refused_tokens;
   int refused_behind;
+  int on_time_offers;
+  int outside_offers;
+  int late_behind_offers;
+  int outside_grants;
   int unchecked_offers;
   int urgent_total;
   int refused_total;
@@ -201,20 +207,18 @@ module tb_ud_sched;
       if (tc.split_banks && b % 2 != s) count = 0;
       if (bad && b == 0 && count == 0) count = 1;
 
-      // Fit the rows to the tenant's slots, except in bank 0 for tenant 2 of every four
-      if (tc.fit_mix) begin
+      // Fit the rows to the tenant's slots, in a mix except in bank 0 for tenant 2 of every four
+      if (tc.fit || tc.fit_mix) begin
         if (count > fewest_slots[t][b]) count = fewest_slots[t][b];
-        if (t % 4 == 2 && b == 0) count = fewest_slots[t][b] + 1;
       end
+      if (tc.fit_mix && t % 4 == 2 && b == 0) count = fewest_slots[t][b] + 1;
       desc[t][s].rows[b].first = RowW'(base + rng.range(0, size - count));
       desc[t][s].rows[b].count = RowCountW'(count);
       desc[t][s].trees[b] = NumSlots'(rng.next());
 
-      // Fit the trees likewise, except in bank 0 for tenant 3 of every four
-      if (tc.fit_mix) begin
-        desc[t][s].trees[b] = trim_trees(desc[t][s].trees[b]);
-        if (t % 4 == 3 && b == 0) desc[t][s].trees[b] |= NumSlots'(5'b10101);
-      end
+      // Fit the trees likewise, in a mix except in bank 0 for tenant 3 of every four
+      if (tc.fit || tc.fit_mix) desc[t][s].trees[b] = trim_trees(desc[t][s].trees[b]);
+      if (tc.fit_mix && t % 4 == 3 && b == 0) desc[t][s].trees[b] |= NumSlots'(5'b10101);
       for (int r = 0; r < count; r++) begin
         int row;
         logic [NumFields-1:0] mask;
@@ -390,15 +394,24 @@ module tb_ud_sched;
     refused_trees = 0;
     refused_tokens = 0;
     refused_behind = 0;
+    on_time_offers = 0;
+    outside_offers = 0;
+    late_behind_offers = 0;
+    outside_grants = 0;
     unchecked_offers = 0;
     parallel_cycles = 0;
     make_fields();
 
-    // Build the wheels ahead of the models, which can be shaped to them
+    // Build the wheels ahead of the models, which can be shaped to them. With a stride, tenant t
+    // owns the slots i with i mod stride = t and the other slots are free.
     for (int b = 0; b < NumBanks; b++) begin
       for (int i = 0; i < WheelSlots; i++) begin
         wheel[b][i].valid  = tc.wheel;
         wheel[b][i].tenant = TenantW'(i % tc.tenants);
+        if (tc.slot_stride != 0) begin
+          wheel[b][i].valid  = tc.wheel && (i % tc.slot_stride < tc.tenants);
+          wheel[b][i].tenant = TenantW'(i % tc.slot_stride);
+        end
       end
     end
     for (int t = 0; t < NumTenants; t++) begin
@@ -435,6 +448,7 @@ module tb_ud_sched;
       release_due[t].delete();
       credit_due[t].delete();
       unreleased[t] = '0;
+      unreleased_late[t] = '0;
       for (int k = 0; k < NumContexts; k++) begin
         ctx_seq[t][k]   = -1;
         ctx_trees[t][k] = '0;
@@ -455,6 +469,7 @@ module tb_ud_sched;
     for (int b = 0; b < NumBanks; b++) begin
       grant_d1[b] = '0;
       grant_d2[b] = '0;
+      own_d1[b] = 1'b0;
       bank_grants[b] = 0;
       bank_idle[b] = 0;
       bank_switches[b] = 0;
@@ -635,7 +650,7 @@ module tb_ud_sched;
   endtask
 
   // Check the operand vector read by last cycle's grants
-  function automatic void check_grant(int b, ud_grant_t g);
+  function automatic void check_grant(int b, ud_grant_t g, bit own);
     int t;
     int k;
     ud_fvec_t v;
@@ -731,6 +746,7 @@ module tb_ud_sched;
             ));
     end
     m.last_grant[t] = cycle - 1;
+    if (!own) m.outside[t] = 1'b1;
     rows_expected[t]++;
     compares_expected[t] += longint'(row_lanes[b][g.row]);
   endfunction
@@ -784,7 +800,9 @@ module tb_ud_sched;
 
   // Check a scoring offer, urgent only while the tenant owns wheel slots, its queue is empty, the
   // offer's model fits the tenant's slots, it is not a token and every earlier record of the
-  // tenant admitted without urgency has been released
+  // tenant admitted without urgency has been released. It is on time when it is urgent, every
+  // row of its message went in a slot the tenant owns, and every earlier record of the tenant
+  // admitted without being on time has been released.
   function automatic void check_offer(int t);
     int s;
     bit slots;
@@ -793,6 +811,9 @@ module tb_ud_sched;
     bit token;
     bit behind;
     bit expected;
+    bit outside;
+    bit behind_late;
+    bit expected_on_time;
     s = int'(score_req[t].tag.slot);
     slots = owns_slot(t);
     rows_ok = rows_fit(t, s);
@@ -800,8 +821,13 @@ module tb_ud_sched;
     token = score_req[t].tag.token;
     behind = unreleased[t] != '0;
     expected = !queued[t] && slots && rows_ok && trees_ok && !token && !behind;
+    outside = (score_req[t].tag.seq < msgs.size()) ? msgs[score_req[t].tag.seq].outside[t] : 1'b1;
+    behind_late = unreleased_late[t] != '0;
+    expected_on_time = expected && !outside && !behind_late;
     check(int'(score_req[t].tag.tenant) == t, $sformatf(
           "request %0d carries tenant %0d", t, score_req[t].tag.tenant));
+    check(score_req[t].urgent || !score_req[t].on_time, $sformatf(
+          "tenant %0d seq %0d on time without urgency", t, score_req[t].tag.seq));
     if (score_ready[t]) urgent_admits += int'(score_req[t].urgent);
 
     // Leave urgency unchecked for three cycles after a model change, which the design takes
@@ -825,6 +851,29 @@ module tb_ud_sched;
           token,
           unreleased[t]
           ));
+    check(score_req[t].on_time == expected_on_time, $sformatf(
+          {
+            "tenant %0d seq %0d: on time %0d with urgent %0d expected, ",
+            "a row outside own slots %0d, unreleased late contexts %b"
+          },
+          t,
+          score_req[t].tag.seq,
+          score_req[t].on_time,
+          expected,
+          outside,
+          unreleased_late[t]
+          ));
+    if (tc.all_on_time && expected) begin
+      check(!outside, $sformatf(
+            "tenant %0d seq %0d: a row granted outside own slots", t, score_req[t].tag.seq));
+    end
+
+    // Count urgent offers by the on-time outcome
+    if (expected) begin
+      on_time_offers += int'(expected_on_time);
+      outside_offers += int'(outside);
+      late_behind_offers += int'(!outside && behind_late);
+    end
 
     // Count offers that could be urgent, by the outcome. Tokens and offers behind an unreleased
     // record count only when that is the one reason for the refusal.
@@ -965,8 +1014,16 @@ module tb_ud_sched;
   function automatic void sample ();
     int admits;
     logic [NumContexts-1:0] plain_admits[NumTenants];
+    logic [NumContexts-1:0] late_admits[NumTenants];
+    bit own[NumBanks];
     for (int b = 0; b < NumBanks; b++) begin
-      if (grant_d1[b].valid) check_grant(b, grant_d1[b]);
+      if (grant_d1[b].valid) check_grant(b, grant_d1[b], own_d1[b]);
+
+      // Classify the grant as the arbiter does. A deficit grant never goes to the slot owner,
+      // because an owner with a ready row always takes its slot, so an own-slot grant is exactly
+      // one to the owner of the slot.
+      own[b] = wheel[b][slot_d1].valid && wheel[b][slot_d1].tenant == grant[b].tenant;
+      if (grant[b].valid && !own[b] && owns_slot(int'(grant[b].tenant))) outside_grants++;
       // Check that a claim takes the whole cycle and moves the slots behind it
       check(!(grant[b].valid && claim_d1[b]), $sformatf("bank %0d granted in a claimed cycle", b));
       if (grant[b].valid && tc.wheel) begin
@@ -998,6 +1055,7 @@ module tb_ud_sched;
     admits = 0;
     for (int t = 0; t < NumTenants; t++) begin
       plain_admits[t] = '0;
+      late_admits[t]  = '0;
       if (score_req[t].valid) begin
         check_offer(t);
         if (score_ready[t]) begin
@@ -1006,14 +1064,23 @@ module tb_ud_sched;
           if (!score_req[t].urgent && !score_req[t].tag.token) begin
             plain_admits[t][score_req[t].tag.ctx] = 1'b1;
           end
+          if (!score_req[t].on_time && !score_req[t].tag.token) begin
+            late_admits[t][score_req[t].tag.ctx] = 1'b1;
+          end
         end
       end
     end
     if (admits >= 2) parallel_cycles++;
 
     // Clear the released context after this cycle's offers, then mark the plain admissions
-    if (release_ctx.valid) unreleased[release_ctx.tenant][release_ctx.ctx] = 1'b0;
-    for (int t = 0; t < NumTenants; t++) unreleased[t] |= plain_admits[t];
+    if (release_ctx.valid) begin
+      unreleased[release_ctx.tenant][release_ctx.ctx] = 1'b0;
+      unreleased_late[release_ctx.tenant][release_ctx.ctx] = 1'b0;
+    end
+    for (int t = 0; t < NumTenants; t++) begin
+      unreleased[t] |= plain_admits[t];
+      unreleased_late[t] |= late_admits[t];
+    end
 
     if (fault.valid) begin
       faults_seen++;
@@ -1048,6 +1115,7 @@ module tb_ud_sched;
     for (int b = 0; b < NumBanks; b++) begin
       grant_d2[b] = grant_d1[b];
       grant_d1[b] = grant[b];
+      own_d1[b]   = own[b];
       claim_d2[b] = claim_d1[b];
       claim_d1[b] = host_claim[b];
     end
@@ -1202,6 +1270,10 @@ module tb_ud_sched;
                          unchecked_offers));
       $display("  %0d refused as tokens, %0d refused behind an unreleased record", refused_tokens,
                refused_behind);
+      $display("  %0d urgent offers on time, %0d late for a row outside own slots, %s",
+               on_time_offers, outside_offers,
+               $sformatf("%0d late behind an unreleased late record, %0d grants outside own slots",
+                         late_behind_offers, outside_grants));
     end
     urgent_total += urgent_offers;
     refused_total += refused_offers;
@@ -1213,6 +1285,14 @@ module tb_ud_sched;
       check(refused_trees > 0, "no offer refused urgency on trees");
       check(refused_tokens > 0, "no token refused urgency");
       check(refused_behind > 0, "no offer refused urgency behind an unreleased record");
+    end
+    if (tc.outside_grants) begin
+      check(outside_grants > 0, "no slot owner granted outside its slots");
+      check(outside_offers > 0, "no urgent offer late for a row outside own slots");
+    end
+    if (tc.all_on_time) begin
+      check(on_time_offers > 0, "no offer on time");
+      check(outside_grants == 0, "a slot owner granted outside its slots");
     end
     if (tc.parallel) begin
       check(parallel_cycles > 0, "no cycle with two admissions");
@@ -1279,6 +1359,8 @@ module tb_ud_sched;
     c.owner_claims = 1'b0;
     c.shared_claims = 1'b0;
     c.wheel = 1'b0;
+    c.slot_stride = 0;
+    c.fit = 1'b0;
     c.fit_mix = 1'b0;
     c.fault = 1'b0;
     c.fault_idle = 1'b0;
@@ -1288,6 +1370,8 @@ module tb_ud_sched;
     c.latency = 1'b0;
     c.bubble = 1'b0;
     c.parallel = 1'b0;
+    c.outside_grants = 1'b0;
+    c.all_on_time = 1'b0;
     c.abort_at = 0;
     return c;
   endfunction
@@ -1564,6 +1648,59 @@ module tb_ud_sched;
     c.credit_max = 4;
     c.no_overflow = 1'b1;
     c.bubble = 1'b1;
+    list.push_back(c);
+
+    // A slot owner with a fitting model and one row a bank gets two one-beat messages back to
+    // back, so it is backlogged and the first message's rows go in slots it does not own
+    c = base_cfg("owner_backlogged", 127);
+    c.tenants = 1;
+    c.frames = 60;
+    c.min_len = 8;
+    c.max_len = 8;
+    c.min_payload = 16;
+    c.max_payload = 16;
+    c.max_offset = 4;
+    c.min_rows = 1;
+    c.max_rows = 1;
+    c.exact_rows = 1'b1;
+    c.type_pct = 100;
+    c.gap_pct = 0;
+    c.min_frame_gap = 12;
+    c.frame_gap = 16;
+    c.ready_pct = 100;
+    c.release_max = 4;
+    c.credit_max = 4;
+    c.no_overflow = 1'b1;
+    c.wheel = 1'b1;
+    c.slot_stride = 8;
+    c.fit = 1'b1;
+    c.outside_grants = 1'b1;
+    list.push_back(c);
+
+    // The same owner with one message at a time, so every row goes in its own slots
+    c = base_cfg("owner_on_time", 128);
+    c.tenants = 1;
+    c.frames = 60;
+    c.min_len = 8;
+    c.max_len = 8;
+    c.min_payload = 8;
+    c.max_payload = 8;
+    c.max_offset = 4;
+    c.min_rows = 1;
+    c.max_rows = 1;
+    c.exact_rows = 1'b1;
+    c.type_pct = 100;
+    c.gap_pct = 0;
+    c.min_frame_gap = 12;
+    c.frame_gap = 16;
+    c.ready_pct = 100;
+    c.release_max = 4;
+    c.credit_max = 4;
+    c.no_overflow = 1'b1;
+    c.wheel = 1'b1;
+    c.slot_stride = 8;
+    c.fit = 1'b1;
+    c.all_on_time = 1'b1;
     list.push_back(c);
 
     // Unequal rows per bank and model changes under back-to-back traffic

@@ -59,6 +59,8 @@ package ud_sched_tb_pkg;
     bit owner_claims;
     bit shared_claims;
     bit wheel;
+    int slot_stride;
+    bit fit;
     bit fit_mix;
     bit fault;
     bit fault_idle;
@@ -68,6 +70,8 @@ package ud_sched_tb_pkg;
     bit latency;
     bit bubble;
     bit parallel;
+    bit outside_grants;
+    bit all_on_time;
     int abort_at;
   } test_cfg_t;
 
@@ -92,6 +96,7 @@ package ud_sched_tb_pkg;
     bit strict[NumTenants];
     bit slot[NumTenants];
     bit admitted[NumTenants];
+    bit outside[NumTenants];
     int next_row[NumTenants][NumBanks];
     longint last_grant[NumTenants];
 
@@ -110,6 +115,7 @@ package ud_sched_tb_pkg;
         strict[t]     = 1'b1;
         slot[t]       = 1'b0;
         admitted[t]   = 1'b0;
+        outside[t]    = 1'b0;
         last_grant[t] = -1;
         for (int b = 0; b < NumBanks; b++) next_row[t][b] = 0;
       end
