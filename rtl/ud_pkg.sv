@@ -330,7 +330,6 @@ package ud_pkg;
   typedef struct packed {
     logic                              valid;
     logic                              urgent;
-    logic                              on_time;
     ud_tag_t                           tag;
     logic [NumBanks-1:0][NumSlots-1:0] trees;
   } ud_score_req_t;
@@ -339,7 +338,6 @@ package ud_pkg;
   typedef struct packed {
     logic                            valid;
     logic                            urgent;
-    logic                            on_time;
     logic                            fault;
     ud_tag_t                         tag;
     logic [NoutW-1:0]                nout;
@@ -361,7 +359,6 @@ package ud_pkg;
   typedef struct packed {
     logic    valid;
     logic    urgent;
-    logic    on_time;
     logic    fault;
     ud_tag_t tag;
     ud_rec_t rec;
