@@ -20,7 +20,6 @@ module ud_formal_bank
   logic                                    grant;
   logic      [   TenantW-1:0]              grant_tenant;
   logic                                    grant_prefix;
-  logic                                    grant_own;
   logic      [NumTenants-1:0]              has_slot;
 
   // Wheel seen from the ports
@@ -54,7 +53,6 @@ module ud_formal_bank
       .grant_o       (grant),
       .grant_tenant_o(grant_tenant),
       .grant_prefix_o(grant_prefix),
-      .grant_own_o   (grant_own),
       .has_slot_o    (has_slot)
   );
 
@@ -114,9 +112,6 @@ module ud_formal_bank
       // A tenant inside its share only in its own slots
       p_own_slot :
       assert (!grant || backlogged[grant_tenant] || (slot.valid && owner == grant_tenant));
-
-      // Flag exactly the grants to the owner of the slot
-      p_grant_own : assert (grant_own == (grant && slot.valid && owner == grant_tenant));
 
       // A claimed cycle grants nothing and leaves every deficit as it was
       p_hold : assert (!hold_i || !grant);

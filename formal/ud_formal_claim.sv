@@ -30,7 +30,6 @@ module ud_formal_claim
   logic                        grant;
   logic       [   TenantW-1:0] grant_tenant;
   logic                        grant_prefix;
-  logic                        grant_own;
   logic       [NumTenants-1:0] has_slot;
   ud_grant_t                   grant_q;
 
@@ -67,7 +66,6 @@ module ud_formal_claim
       .grant_o       (grant),
       .grant_tenant_o(grant_tenant),
       .grant_prefix_o(grant_prefix),
-      .grant_own_o   (grant_own),
       .has_slot_o    (has_slot)
   );
 

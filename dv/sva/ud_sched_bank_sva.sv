@@ -14,7 +14,6 @@ module ud_sched_bank_sva
     input logic                            grant_o,
     input logic           [   TenantW-1:0] grant_tenant_o,
     input logic                            grant_prefix_o,
-    input logic                            grant_own_o,
     input logic           [NumTenants-1:0] has_slot_o
 );
 
@@ -82,17 +81,6 @@ module ud_sched_bank_sva
         "ud_sched_bank_sva: tenant %0d inside its share granted outside its slots", grant_tenant_o
     );
 
-  a_grant_own :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_own_o == (grant_o && slot.valid && (slot.tenant == grant_tenant_o)))
-  else
-    $error(
-        "ud_sched_bank_sva: grant to tenant %0d in slot %0d flagged own %0d",
-        grant_tenant_o,
-        position_q,
-        grant_own_o
-    );
-
   a_claim_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !grant_o)
   else $error("ud_sched_bank_sva: grant in a claimed cycle");
@@ -116,6 +104,5 @@ bind ud_sched_bank ud_sched_bank_sva u_sched_bank_sva (
     .grant_o       (grant_o),
     .grant_tenant_o(grant_tenant_o),
     .grant_prefix_o(grant_prefix_o),
-    .grant_own_o   (grant_own_o),
     .has_slot_o    (has_slot_o)
 );

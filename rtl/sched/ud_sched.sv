@@ -68,16 +68,12 @@ module ud_sched
   logic [NumBanks-1:0] bank_grant;
   logic [NumBanks-1:0][TenantW-1:0] bank_tenant;
   logic [NumBanks-1:0] bank_prefix;
-  logic [NumBanks-1:0] bank_own;
   logic [NumTenants-1:0] queued;
   logic [NumBanks-1:0][NumTenants-1:0] bank_has_slot;
   logic [NumTenants-1:0] reserved;
   logic [NumTenants-1:0][1:0] fit;
   logic [NumTenants-1:0] urgent;
-  logic [NumTenants-1:0] on_time;
   logic [NumTenants-1:0][NumContexts-1:0] lax_q;
-  logic [NumTenants-1:0][NumContexts-1:0] late_q;
-  logic [NumTenants-1:0][NumContexts-1:0] outside_q;
   logic wheel_hold;
   logic [NumTenants-1:0][NumBanks-1:0] granted;
   logic [NumTenants-1:0][NumBanks-1:0] granted_prefix;
@@ -87,7 +83,6 @@ module ud_sched
   logic [NumBanks-1:0] issued_port;
   logic [NumBanks-1:0][CtxW-1:0] merged_ctx;
   grant_t grant_q[NumBanks];
-  logic [NumBanks-1:0] grant_own_q;
 
   // Prefix passes and the full passes behind them
   pass_t [NumBanks-1:0] compare_q;
@@ -228,7 +223,6 @@ module ud_sched
         .grant_o       (bank_grant[b]),
         .grant_tenant_o(bank_tenant[b]),
         .grant_prefix_o(bank_prefix[b]),
-        .grant_own_o   (bank_own[b]),
         .has_slot_o    (bank_has_slot[b])
     );
 
@@ -236,8 +230,7 @@ module ud_sched
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        grant_q[b]     <= '0;
-        grant_own_q[b] <= 1'b0;
+        grant_q[b] <= '0;
       end else begin
         grant_q[b]        <= '0;
         grant_q[b].valid  <= bank_grant[b];
@@ -247,7 +240,6 @@ module ud_sched
         grant_q[b].slot   <= issue_slot[winner][b];
         grant_q[b].row    <= head_row[winner][b];
         grant_q[b].prefix <= bank_prefix[b];
-        grant_own_q[b]    <= bank_own[b];
       end
     end
 
@@ -339,60 +331,36 @@ module ud_sched
       .fit_o  (fit)
   );
 
-  // Offer every tenant's oldest finished context to scoring. A record is urgent while its tenant
-  // owns wheel slots, its model fits them and its queue is empty, and on time when it is urgent and
-  // every row of it was granted in the tenant's own slots. A token is neither. Neither bit is set
-  // while an earlier record of the tenant admitted without it is unreleased, because the score unit
-  // would raise that one to keep the tenant's order.
+  // Offer every tenant's oldest finished context to scoring on its own request. It is urgent only
+  // while the tenant owns wheel slots, its model fits them and its queue is empty, so that a tenant
+  // with an oversized model or a burst never goes ahead of one inside its share. A token is never
+  // urgent. A record is not urgent either while an earlier record of its tenant that was admitted
+  // without urgency is still on its way to the output, because the score unit would raise that one
+  // to keep the tenant's order.
   for (genvar t = 0; t < NumTenants; t++) begin : g_score
     assign urgent[t] = reserved[t] && fit[t][score_tag[t].slot] && !queued[t]
         && !score_tag[t].token && (lax_q[t] == '0);
-    assign on_time[t] = urgent[t] && !outside_q[t][score_tag[t].ctx] && (late_q[t] == '0);
 
     always_comb begin
-      score_req_o[t]         = '0;
-      score_req_o[t].valid   = score_valid[t];
-      score_req_o[t].urgent  = urgent[t];
-      score_req_o[t].on_time = on_time[t];
-      score_req_o[t].tag     = score_tag[t];
-      score_req_o[t].trees   = desc_i[t][score_tag[t].slot].trees;
+      score_req_o[t]        = '0;
+      score_req_o[t].valid  = score_valid[t];
+      score_req_o[t].urgent = urgent[t];
+      score_req_o[t].tag    = score_tag[t];
+      score_req_o[t].trees  = desc_i[t][score_tag[t].slot].trees;
     end
 
     assign admit[t] = score_valid[t] && score_ready_i[t];
 
-    // Mark the contexts admitted without urgency or on time until their records are written
+    // Mark the contexts admitted without urgency until their records are written
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        lax_q[t]  <= '0;
-        late_q[t] <= '0;
+        lax_q[t] <= '0;
       end else begin
         if (release_i.valid && (release_i.tenant == TenantW'(t))) begin
-          lax_q[t][release_i.ctx]  <= 1'b0;
-          late_q[t][release_i.ctx] <= 1'b0;
+          lax_q[t][release_i.ctx] <= 1'b0;
         end
         if (admit[t] && !urgent[t] && !score_tag[t].token) begin
           lax_q[t][score_tag[t].ctx] <= 1'b1;
-        end
-        if (admit[t] && !on_time[t] && !score_tag[t].token) begin
-          late_q[t][score_tag[t].ctx] <= 1'b1;
-        end
-      end
-    end
-
-    // Mark the contexts with a row granted outside the tenant's own slots. The mark is taken from
-    // the grant register to keep it off the arbiter's path, and it is in place a cycle before the
-    // row's merge, so before the context can be offered.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        outside_q[t] <= '0;
-      end else begin
-        if (alloc_o[t].valid) begin
-          outside_q[t][alloc_o[t].ctx] <= 1'b0;
-        end
-        for (int b = 0; b < NumBanks; b++) begin
-          if (issued[t][b] && !grant_own_q[b]) begin
-            outside_q[t][issued_ctx[b]] <= 1'b1;
-          end
         end
       end
     end
@@ -544,41 +512,7 @@ module ud_sched
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         score_req_o[t].valid && score_req_o[t].tag.token |-> !score_req_o[t].urgent)
     else $error("ud_sched: urgent token of tenant %0d", t);
-
-    a_late_fresh :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        admit[t] |-> !late_q[t][score_tag[t].ctx])
-    else $error("ud_sched: tenant %0d context %0d admitted while marked late", t, score_tag[t].ctx);
-
-    a_on_time_urgent :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        score_req_o[t].on_time |-> score_req_o[t].urgent)
-    else $error("ud_sched: tenant %0d on time without urgency", t);
-
-    a_token_not_on_time :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        score_req_o[t].valid && score_req_o[t].tag.token |-> !score_req_o[t].on_time)
-    else $error("ud_sched: token of tenant %0d on time", t);
-
-    // A grant still in flight would mark the next message of its context
-    a_alloc_no_grant :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_o[t].valid |-> !granted_to(
-        issued[t], issued_ctx, alloc_o[t].ctx
-    ))
-    else $error("ud_sched: tenant %0d context %0d allocated under a grant", t, alloc_o[t].ctx);
   end
-
-  function automatic logic granted_to(logic [NumBanks-1:0] valid,
-                                      logic [NumBanks-1:0][CtxW-1:0] ctx, logic [CtxW-1:0] want);
-    logic hit;
-    hit = 1'b0;
-    for (int b = 0; b < NumBanks; b++) begin
-      if (valid[b] && (ctx[b] == want)) begin
-        hit = 1'b1;
-      end
-    end
-    return hit;
-  endfunction
 
   for (genvar t = 0; t < NumTenants; t++) begin : g_check_score
     a_score_tenant :

@@ -15,7 +15,6 @@ module ud_sched_bank
     output logic                                         grant_o,
     output logic           [   TenantW-1:0]              grant_tenant_o,
     output logic                                         grant_prefix_o,
-    output logic                                         grant_own_o,
     output logic           [NumTenants-1:0]              has_slot_o
 );
 
@@ -130,7 +129,6 @@ module ud_sched_bank
 
   assign grant_o = kind != GrantNone;
   assign grant_prefix_o = kind == GrantPrefix;
-  assign grant_own_o = (kind == GrantReserved) || (kind == GrantPrefix) || (kind == GrantOwner);
   assign has_slot_o = has_slot_q;
 
   // Advance the wheel and track which tenants own slots. Every bank's wheel stands still in a
@@ -228,11 +226,6 @@ module ud_sched_bank
   a_one_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(owner))
   else $error("ud_sched_bank: more than one owner of a wheel slot");
-
-  a_grant_own :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_own_o == (grant_o && owner[grant_tenant_o]))
-  else $error("ud_sched_bank: own-slot flag wrong for a grant to tenant %0d", grant_tenant_o);
   // verilator lint_on SYNCASYNCNET
 `endif
 
