@@ -19,6 +19,8 @@ module ud_sched_fit
   logic [NumBanks-1:0][NumTenants-1:0][WheelSlots-1:0] owned;
   logic [NumBanks-1:0][NumTenants-1:0][WindowW-1:0] fewest_d;
   logic [NumBanks-1:0][NumTenants-1:0][WindowW-1:0] fewest_q;
+  logic [NumTenants-1:0] same_d;
+  logic [NumTenants-1:0] same_q;
   logic [NumTenants-1:0][1:0] fit_d;
   logic [NumTenants-1:0][1:0] fit_q;
 
@@ -68,11 +70,24 @@ module ud_sched_fit
     end
   end
 
-  // Check every bank's rows against the fewest slots and every leaf sub-bank's trees
+  // Compare every bank's slots of a tenant with bank 0's
+  always_comb begin
+    for (int t = 0; t < NumTenants; t++) begin
+      same_d[t] = 1'b1;
+      for (int b = 1; b < NumBanks; b++) begin
+        if (owned[b][t] != owned[0][t]) begin
+          same_d[t] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Check every bank's rows against the fewest slots and every leaf sub-bank's trees, and that
+  // the tenant owns the same slots in every bank
   always_comb begin
     for (int t = 0; t < NumTenants; t++) begin
       for (int s = 0; s < 2; s++) begin
-        fit_d[t][s] = 1'b1;
+        fit_d[t][s] = same_q[t];
         for (int b = 0; b < NumBanks; b++) begin
           int unsigned trees[2];
           trees = '{0, 0};
@@ -93,9 +108,11 @@ module ud_sched_fit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fewest_q <= '0;
+      same_q   <= '0;
       fit_q    <= '0;
     end else begin
       fewest_q <= fewest_d;
+      same_q   <= same_d;
       fit_q    <= fit_d;
     end
   end
@@ -122,6 +139,19 @@ module ud_sched_fit
     return fewest;
   endfunction
 
+  // Compare the slots entry by entry
+  function automatic logic same_plain(ud_wheel_bank_t wheels[NumBanks], int unsigned tenant);
+    for (int b = 1; b < NumBanks; b++) begin
+      for (int i = 0; i < WheelSlots; i++) begin
+        if ((wheels[b][i].valid && 32'(wheels[b][i].tenant) == tenant)
+            != (wheels[0][i].valid && 32'(wheels[0][i].tenant) == tenant)) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // Lint counts the reset in disable iff as a synchronous use of it.
   // verilator lint_off SYNCASYNCNET
   for (genvar b = 0; b < NumBanks; b++) begin : g_check
@@ -141,6 +171,20 @@ module ud_sched_fit
             )
         );
     end
+  end
+
+  for (genvar t = 0; t < NumTenants; t++) begin : g_check_same
+    a_same :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) same_d[t] == same_plain(wheel_i, t))
+    else
+      $error(
+          "ud_sched_fit: tenant %0d same slots %0d, expected %0d",
+          t,
+          same_d[t],
+          same_plain(
+              wheel_i, t
+          )
+      );
   end
 
   // verilator lint_on SYNCASYNCNET
