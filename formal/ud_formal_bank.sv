@@ -20,6 +20,7 @@ module ud_formal_bank
   logic                                    grant;
   logic      [   TenantW-1:0]              grant_tenant;
   logic                                    grant_prefix;
+  logic      [NumTenants-1:0]              slot_owner;
   logic      [NumTenants-1:0]              has_slot;
 
   // Wheel seen from the ports
@@ -53,6 +54,7 @@ module ud_formal_bank
       .grant_o       (grant),
       .grant_tenant_o(grant_tenant),
       .grant_prefix_o(grant_prefix),
+      .slot_owner_o  (slot_owner),
       .has_slot_o    (has_slot)
   );
 
@@ -112,6 +114,9 @@ module ud_formal_bank
       // A tenant inside its share only in its own slots
       p_own_slot :
       assert (!grant || backlogged[grant_tenant] || (slot.valid && owner == grant_tenant));
+
+      // The owner of the slot the wheel stands at, for the scheduler's own-slot cycles
+      p_slot_owner : assert (slot_owner == (slot.valid ? NumTenants'(1) << owner : '0));
 
       // A claimed cycle grants nothing and leaves every deficit as it was
       p_hold : assert (!hold_i || !grant);

@@ -30,6 +30,7 @@ module ud_formal_claim
   logic                        grant;
   logic       [   TenantW-1:0] grant_tenant;
   logic                        grant_prefix;
+  logic       [NumTenants-1:0] slot_owner;
   logic       [NumTenants-1:0] has_slot;
   ud_grant_t                   grant_q;
 
@@ -66,6 +67,7 @@ module ud_formal_claim
       .grant_o       (grant),
       .grant_tenant_o(grant_tenant),
       .grant_prefix_o(grant_prefix),
+      .slot_owner_o  (slot_owner),
       .has_slot_o    (has_slot)
   );
 

@@ -15,6 +15,7 @@ module ud_sched_bank
     output logic                                         grant_o,
     output logic           [   TenantW-1:0]              grant_tenant_o,
     output logic                                         grant_prefix_o,
+    output logic           [NumTenants-1:0]              slot_owner_o,
     output logic           [NumTenants-1:0]              has_slot_o
 );
 
@@ -129,6 +130,7 @@ module ud_sched_bank
 
   assign grant_o = kind != GrantNone;
   assign grant_prefix_o = kind == GrantPrefix;
+  assign slot_owner_o = owner;
   assign has_slot_o = has_slot_q;
 
   // Advance the wheel and track which tenants own slots. Every bank's wheel stands still in a
