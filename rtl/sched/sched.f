@@ -10,4 +10,5 @@ rtl/sched/ud_sched_retire.sv
 rtl/sched/ud_sched_tenant.sv
 rtl/sched/ud_sched_bank.sv
 rtl/sched/ud_sched_fit.sv
+rtl/sched/ud_sched_urgency.sv
 rtl/sched/ud_sched.sv

@@ -41,6 +41,10 @@ module ud_sched
   localparam int unsigned RowEvtW = $bits(evt_o[0].row);
   localparam int unsigned CompareEvtW = $bits(evt_o[0].compares);
 
+  // A grant decided in cycle n is registered in n+1, compared in n+2 and merged in n+3, so its
+  // context can be offered to scoring from n+4
+  localparam int unsigned OfferDelay = 4;
+
   // Grant in the compare or merge stage of a bank
   typedef struct packed {
     logic               valid;
@@ -73,7 +77,11 @@ module ud_sched
   logic [NumTenants-1:0] reserved;
   logic [NumTenants-1:0][1:0] fit;
   logic [NumTenants-1:0] urgent;
-  logic [NumTenants-1:0][NumContexts-1:0] lax_q;
+  logic [NumTenants-1:0] offer;
+  // Every bank's wheel stands at the same slot, so bank 0's owner serves all of them
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NumBanks-1:0][NumTenants-1:0] slot_owner;
+  // verilator lint_on UNUSEDSIGNAL
   logic wheel_hold;
   logic [NumTenants-1:0][NumBanks-1:0] granted;
   logic [NumTenants-1:0][NumBanks-1:0] granted_prefix;
@@ -101,6 +109,9 @@ module ud_sched
   // Admission, faults and counters
   logic [NumTenants-1:0] score_valid;
   ud_tag_t score_tag[NumTenants];
+  logic [NumTenants-1:0] score_token;
+  logic [NumTenants-1:0] score_slot;
+  logic [NumTenants-1:0][CtxW-1:0] score_ctx;
   logic [NumTenants-1:0] admit;
   logic [NumTenants-1:0] tenant_fault;
   logic [NumTenants-1:0][15:0] tenant_fault_addr;
@@ -223,6 +234,7 @@ module ud_sched
         .grant_o       (bank_grant[b]),
         .grant_tenant_o(bank_tenant[b]),
         .grant_prefix_o(bank_prefix[b]),
+        .slot_owner_o  (slot_owner[b]),
         .has_slot_o    (bank_has_slot[b])
     );
 
@@ -331,38 +343,43 @@ module ud_sched
       .fit_o  (fit)
   );
 
-  // Offer every tenant's oldest finished context to scoring on its own request. It is urgent only
-  // while the tenant owns wheel slots, its model fits them and its queue is empty, so that a tenant
-  // with an oversized model or a burst never goes ahead of one inside its share. A token is never
-  // urgent. A record is not urgent either while an earlier record of its tenant that was admitted
-  // without urgency is still on its way to the output, because the score unit would raise that one
-  // to keep the tenant's order.
-  for (genvar t = 0; t < NumTenants; t++) begin : g_score
-    assign urgent[t] = reserved[t] && fit[t][score_tag[t].slot] && !queued[t]
-        && !score_tag[t].token && (lax_q[t] == '0);
+  // Offer every tenant's oldest finished context to scoring, an urgent one only in the tenant's
+  // own-slot cycles
+  for (genvar t = 0; t < NumTenants; t++) begin : g_tag
+    assign score_token[t] = score_tag[t].token;
+    assign score_slot[t]  = score_tag[t].slot;
+    assign score_ctx[t]   = score_tag[t].ctx;
+  end
 
+  ud_sched_urgency #(
+      .Delay(OfferDelay)
+  ) u_urgency (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .slot_owner_i    (slot_owner[0]),
+      .reserved_i      (reserved),
+      .fit_i           (fit),
+      .queued_i        (queued),
+      .valid_i         (score_valid),
+      .token_i         (score_token),
+      .slot_i          (score_slot),
+      .ctx_i           (score_ctx),
+      .ready_i         (score_ready_i),
+      .release_i       (release_i.valid),
+      .release_tenant_i(release_i.tenant),
+      .release_ctx_i   (release_i.ctx),
+      .urgent_o        (urgent),
+      .offer_o         (offer),
+      .admit_o         (admit)
+  );
+
+  for (genvar t = 0; t < NumTenants; t++) begin : g_score
     always_comb begin
       score_req_o[t]        = '0;
-      score_req_o[t].valid  = score_valid[t];
+      score_req_o[t].valid  = offer[t];
       score_req_o[t].urgent = urgent[t];
       score_req_o[t].tag    = score_tag[t];
       score_req_o[t].trees  = desc_i[t][score_tag[t].slot].trees;
-    end
-
-    assign admit[t] = score_valid[t] && score_ready_i[t];
-
-    // Mark the contexts admitted without urgency until their records are written
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        lax_q[t] <= '0;
-      end else begin
-        if (release_i.valid && (release_i.tenant == TenantW'(t))) begin
-          lax_q[t][release_i.ctx] <= 1'b0;
-        end
-        if (admit[t] && !urgent[t] && !score_tag[t].token) begin
-          lax_q[t][score_tag[t].ctx] <= 1'b1;
-        end
-      end
     end
   end
 
@@ -499,19 +516,92 @@ module ud_sched
     else $error("ud_sched: wheel of bank %0d out of step with bank 0", b);
   end
 
-  for (genvar t = 0; t < NumTenants; t++) begin : g_check_lax
-    a_lax_fresh :
+  // Follow each pass's own-slot flag from the grant decision to its merge
+  logic [NumBanks-1:0] own_grant;
+  logic [NumBanks-1:0] own_issue_q;
+  logic [NumBanks-1:0] own_compare_q;
+  logic [NumBanks-1:0] own_merge_q;
+  logic [NumTenants-1:0][NumContexts-1:0] finish_q;
+  logic [NumTenants-1:0][NumContexts-1:0] finish_own_q;
+  logic [2:0] wheel_steady_q;
+  ud_wheel_t [OfferDelay-1:0] decided_slot_q;
+  ud_wheel_bank_t wheel_q[NumBanks];
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_check_own
+    assign own_grant[b] = bank_grant[b] && wheel_i[b][g_bank[b].u_bank.wheel_pos_q].valid
+        && (wheel_i[b][g_bank[b].u_bank.wheel_pos_q].tenant == bank_tenant[b]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_issue_q    <= '0;
+      own_compare_q  <= '0;
+      own_merge_q    <= '0;
+      finish_q       <= '0;
+      finish_own_q   <= '0;
+      wheel_steady_q <= '0;
+      decided_slot_q <= '0;
+      for (int b = 0; b < NumBanks; b++) begin
+        wheel_q[b] <= '0;
+      end
+    end else begin
+      own_issue_q    <= own_grant;
+      decided_slot_q <= {decided_slot_q[OfferDelay-2:0], wheel_i[0][g_bank[0].u_bank.wheel_pos_q]};
+      wheel_q        <= wheel_i;
+      own_compare_q  <= own_issue_q;
+      own_merge_q    <= own_compare_q;
+
+      // Mark the contexts with a counted merge, and those whose counted merges all went in own
+      // slots
+      finish_q       <= '0;
+      finish_own_q   <= '1;
+      for (int b = 0; b < NumBanks; b++) begin
+        if (merge_i[b].valid && merge_counts[b]) begin
+          finish_q[merge_i[b].tenant][merge_i[b].ctx] <= 1'b1;
+          if (!own_merge_q[b]) begin
+            finish_own_q[merge_i[b].tenant][merge_i[b].ctx] <= 1'b0;
+          end
+        end
+      end
+
+      // Count the cycles since the wheels last changed, up to seven
+      if (wheels_moved(wheel_i, wheel_q)) begin
+        wheel_steady_q <= '0;
+      end else if (wheel_steady_q != '1) begin
+        wheel_steady_q <= wheel_steady_q + 1'b1;
+      end
+    end
+  end
+
+  function automatic logic wheels_moved(ud_wheel_bank_t current[NumBanks],
+                                        ud_wheel_bank_t previous[NumBanks]);
+    for (int b = 0; b < NumBanks; b++) begin
+      if (current[b] != previous[b]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  for (genvar t = 0; t < NumTenants; t++) begin : g_check_urgent
+    // Take the slot from bank 0's wheel and position in the decision cycle
+    a_urgent_slot :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        admit[t] |-> !lax_q[t][score_tag[t].ctx])
+        score_req_o[t].valid && score_req_o[t].urgent
+        |-> decided_slot_q[OfferDelay-1].valid
+        && (decided_slot_q[OfferDelay-1].tenant == TenantW'(t)))
+    else $error("ud_sched: urgent request of tenant %0d outside its own-slot cycles", t);
+
+    // A record whose last counted passes went in own slots is offered as soon as it is ready.
+    // Fit lags the wheels by two cycles, so the check waits for steady wheels.
+    a_own_finish_offered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        score_valid[t] && urgent[t] && finish_q[t][score_tag[t].ctx]
+        && finish_own_q[t][score_tag[t].ctx] && (wheel_steady_q == '1) |-> score_req_o[t].valid)
     else
       $error(
-          "ud_sched: tenant %0d context %0d admitted twice before its release", t, score_tag[t].ctx
+          "ud_sched: tenant %0d context %0d finished in its own slots and held", t, score_tag[t].ctx
       );
-
-    a_token_not_urgent :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        score_req_o[t].valid && score_req_o[t].tag.token |-> !score_req_o[t].urgent)
-    else $error("ud_sched: urgent token of tenant %0d", t);
   end
 
   for (genvar t = 0; t < NumTenants; t++) begin : g_check_score
