@@ -10,6 +10,10 @@ module tb_ud_sched;
   localparam int FitWindow = 8;
   localparam int FitTrees = 2;
   localparam int FitDelay = 3;
+  // A grant seen in cycle g merges in g + 2, so its context can be offered from g + 3, four
+  // cycles after the arbiter's decision
+  localparam int OfferDelay = 4;
+  localparam int SlotHistory = 1024;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -91,6 +95,7 @@ module tb_ud_sched;
   logic [NumTenants-1:0] backlogged_d1;
   longint wheel_moves;
   int slot_d1;
+  int slot_seen[SlotHistory];
   int owner_claims;
   int shared_claims;
 
@@ -101,7 +106,6 @@ module tb_ud_sched;
   // Per tenant
   int ctx_seq[NumTenants][NumContexts];
   logic [NumContexts-1:0] unreleased[NumTenants];
-  logic [NumContexts-1:0] unreleased_late[NumTenants];
   int fewest_slots[NumTenants][NumBanks];
   longint model_cycle[NumTenants][2];
   logic [NumBanks-1:0][NumSlots-1:0] ctx_trees[NumTenants][NumContexts];
@@ -112,6 +116,7 @@ module tb_ud_sched;
   int token_count[NumTenants];
   int at_once_evt[NumTenants];
   int fault_owed[NumTenants];
+  longint credit_short[NumTenants];
   int unsigned retire_order[NumTenants][$];
   int scoring_slot[NumTenants][2];
   int sub_evt[NumTenants];
@@ -141,10 +146,14 @@ module tb_ud_sched;
   int refused_trees;
   int refused_tokens;
   int refused_behind;
-  int on_time_offers;
-  int outside_offers;
-  int late_behind_offers;
-  int outside_grants;
+  int refused_same;
+  int deficit_grants;
+  int timed_offers;
+  int own_offers;
+  int deficit_offers;
+  int held_offers;
+  int held_cycles;
+  int dropped_urgency;
   int unchecked_offers;
   int urgent_total;
   int refused_total;
@@ -394,12 +403,17 @@ module tb_ud_sched;
     refused_trees = 0;
     refused_tokens = 0;
     refused_behind = 0;
-    on_time_offers = 0;
-    outside_offers = 0;
-    late_behind_offers = 0;
-    outside_grants = 0;
+    refused_same = 0;
+    deficit_grants = 0;
+    timed_offers = 0;
+    own_offers = 0;
+    deficit_offers = 0;
+    held_offers = 0;
+    held_cycles = 0;
+    dropped_urgency = 0;
     unchecked_offers = 0;
     parallel_cycles = 0;
+    foreach (slot_seen[i]) slot_seen[i] = -1;
     make_fields();
 
     // Build the wheels ahead of the models, which can be shaped to them. With a stride, tenant t
@@ -411,6 +425,11 @@ module tb_ud_sched;
         if (tc.slot_stride != 0) begin
           wheel[b][i].valid  = tc.wheel && (i % tc.slot_stride < tc.tenants);
           wheel[b][i].tenant = TenantW'(i % tc.slot_stride);
+        end
+
+        // Swap the slots of tenants 2 and 3 in every odd bank, which leaves their counts alone
+        if (tc.skew_wheel && b % 2 == 1 && wheel[b][i].valid) begin
+          if (wheel[b][i].tenant inside {2, 3}) wheel[b][i].tenant = 5 - wheel[b][i].tenant;
         end
       end
     end
@@ -431,6 +450,7 @@ module tb_ud_sched;
       token_count[t] = 0;
       at_once_evt[t] = 0;
       fault_owed[t] = 0;
+      credit_short[t] = -1;
       retire_order[t].delete();
       scoring_slot[t] = '{0, 0};
       sub_evt[t] = 0;
@@ -448,7 +468,6 @@ module tb_ud_sched;
       release_due[t].delete();
       credit_due[t].delete();
       unreleased[t] = '0;
-      unreleased_late[t] = '0;
       for (int k = 0; k < NumContexts; k++) begin
         ctx_seq[t][k]   = -1;
         ctx_trees[t][k] = '0;
@@ -745,8 +764,9 @@ module tb_ud_sched;
             m.start_cycle
             ));
     end
+    // Keep whether every row of the message's last grant cycle went in an own slot
+    m.last_own[t]   = (m.last_grant[t] == cycle - 1) ? m.last_own[t] && own : own;
     m.last_grant[t] = cycle - 1;
-    if (!own) m.outside[t] = 1'b1;
     rows_expected[t]++;
     compares_expected[t] += longint'(row_lanes[b][g.row]);
   endfunction
@@ -799,36 +819,38 @@ module tb_ud_sched;
   endfunction
 
   // Check a scoring offer, urgent only while the tenant owns wheel slots, its queue is empty, the
-  // offer's model fits the tenant's slots, it is not a token and every earlier record of the
-  // tenant admitted without urgency has been released. It is on time when it is urgent, every
-  // row of its message went in a slot the tenant owns, and every earlier record of the tenant
-  // admitted without being on time has been released.
+  // offer's model fits the tenant's slots, the tenant owns the same slots in every bank, it is not
+  // a token and every earlier record of the tenant admitted without urgency has been released.
+  // An urgent offer comes only in a cycle in which a grant decided in the tenant's own slot
+  // would finish.
   function automatic void check_offer(int t);
     int s;
     bit slots;
     bit rows_ok;
     bit trees_ok;
+    bit same_ok;
     bit token;
     bit behind;
     bit expected;
-    bit outside;
-    bit behind_late;
-    bit expected_on_time;
     s = int'(score_req[t].tag.slot);
     slots = owns_slot(t);
     rows_ok = rows_fit(t, s);
     trees_ok = trees_fit(t, s);
+    same_ok = same_slots(t);
     token = score_req[t].tag.token;
     behind = unreleased[t] != '0;
-    expected = !queued[t] && slots && rows_ok && trees_ok && !token && !behind;
-    outside = (score_req[t].tag.seq < msgs.size()) ? msgs[score_req[t].tag.seq].outside[t] : 1'b1;
-    behind_late = unreleased_late[t] != '0;
-    expected_on_time = expected && !outside && !behind_late;
+    expected = !queued[t] && slots && rows_ok && trees_ok && same_ok && !token && !behind;
     check(int'(score_req[t].tag.tenant) == t, $sformatf(
           "request %0d carries tenant %0d", t, score_req[t].tag.tenant));
-    check(score_req[t].urgent || !score_req[t].on_time, $sformatf(
-          "tenant %0d seq %0d on time without urgency", t, score_req[t].tag.seq));
     if (score_ready[t]) urgent_admits += int'(score_req[t].urgent);
+    if (score_req[t].urgent) begin
+      check(aligned(t, cycle), $sformatf(
+            "tenant %0d seq %0d: urgent offer outside the tenant's own-slot cycles",
+            t,
+            score_req[t].tag.seq
+            ));
+    end
+    check_offer_time(t);
 
     // Leave urgency unchecked for three cycles after a model change, which the design takes
     // that long to see
@@ -839,7 +861,7 @@ module tb_ud_sched;
     check(score_req[t].urgent == expected, $sformatf(
           {
             "tenant %0d slot %0d: urgent %0d with queued %0d, slots %0d, rows fit %0d, ",
-            "trees fit %0d, token %0d, unreleased contexts %b"
+            "trees fit %0d, same slots %0d, token %0d, unreleased contexts %b"
           },
           t,
           s,
@@ -848,46 +870,76 @@ module tb_ud_sched;
           slots,
           rows_ok,
           trees_ok,
+          same_ok,
           token,
           unreleased[t]
           ));
-    check(score_req[t].on_time == expected_on_time, $sformatf(
-          {
-            "tenant %0d seq %0d: on time %0d with urgent %0d expected, ",
-            "a row outside own slots %0d, unreleased late contexts %b"
-          },
-          t,
-          score_req[t].tag.seq,
-          score_req[t].on_time,
-          expected,
-          outside,
-          unreleased_late[t]
-          ));
-    if (tc.all_on_time && expected) begin
-      check(!outside, $sformatf(
-            "tenant %0d seq %0d: a row granted outside own slots", t, score_req[t].tag.seq));
-    end
-
-    // Count urgent offers by the on-time outcome
-    if (expected) begin
-      on_time_offers += int'(expected_on_time);
-      outside_offers += int'(outside);
-      late_behind_offers += int'(!outside && behind_late);
-    end
 
     // Count offers that could be urgent, by the outcome. Tokens and offers behind an unreleased
     // record count only when that is the one reason for the refusal.
     if (!queued[t] && slots && score_req[t].urgent == expected) begin
       if (expected) begin
         urgent_offers++;
-      end else if (!(rows_ok && trees_ok)) begin
+      end else if (!(rows_ok && trees_ok && same_ok)) begin
         refused_offers++;
         refused_rows += int'(!rows_ok);
         refused_trees += int'(!trees_ok);
+        refused_same += int'(!same_ok);
       end else begin
         refused_tokens += int'(token && !behind);
         refused_behind += int'(behind && !token);
       end
+    end
+  endfunction
+
+  // Check the cycle of a record's first offer. The record is ready once its last row has merged
+  // and the record ahead of it has been admitted. A request that is not urgent goes at once, and
+  // an urgent one waits for the first own-slot cycle of its tenant, so a record whose last rows
+  // went in its own slots goes at once too. A request that loses its urgency while it waits goes
+  // at once. Records of the faulted tenant and those that may have waited for output credit are
+  // left out.
+  function automatic void check_offer_time(int t);
+    msg_c   m;
+    longint due;
+    longint first;
+    if (score_req[t].tag.seq >= msgs.size() || score_req[t].tag.token) return;
+    m = msgs[score_req[t].tag.seq];
+    if (m.offered[t]) return;
+    m.offered[t] = 1'b1;
+    if (t == fault_tenant || m.last_grant[t] < 0) return;
+    due = m.last_grant[t] + 3;
+    if (last_settle[t] + 1 > due) due = last_settle[t] + 1;
+    if (credit_short[t] >= due || cycle - due >= longint'(SlotHistory) / 2) return;
+    timed_offers++;
+    first = due;
+    while (first < cycle && !aligned(t, first)) first++;
+    if (score_req[t].urgent) begin
+      check(cycle == first && aligned(t, first), $sformatf(
+            "tenant %0d seq %0d: urgent offer %0d cycles after ready, first own-slot cycle %0d",
+            t,
+            m.seq,
+            cycle - due,
+            first - due
+            ));
+      if (m.last_own[t]) own_offers++;
+      else deficit_offers++;
+      if (m.last_own[t] && due == m.last_grant[t] + 3) begin
+        check(cycle == due, $sformatf(
+              "tenant %0d seq %0d: last rows in own slots and offered %0d cycles late",
+              t,
+              m.seq,
+              cycle - due
+              ));
+      end
+      if (cycle > due) begin
+        held_offers++;
+        held_cycles += int'(cycle - due);
+      end
+    end else begin
+      check(cycle == due || (cycle > due && first == cycle), $sformatf(
+            "tenant %0d seq %0d: plain offer %0d cycles after it was ready", t, m.seq, cycle - due
+            ));
+      if (cycle > due) dropped_urgency++;
     end
   endfunction
 
@@ -1013,17 +1065,20 @@ module tb_ud_sched;
   // Sample the outputs of this cycle
   function automatic void sample ();
     int admits;
+    int urgent_now;
     logic [NumContexts-1:0] plain_admits[NumTenants];
-    logic [NumContexts-1:0] late_admits[NumTenants];
     bit own[NumBanks];
+    slot_seen[int'(cycle%longint'(SlotHistory))] = int'(wheel_moves % longint'(WheelSlots));
+    for (int t = 0; t < NumTenants; t++) begin
+      if (inflight[t] >= int'(OutDepth) - 1) credit_short[t] = cycle;
+    end
     for (int b = 0; b < NumBanks; b++) begin
       if (grant_d1[b].valid) check_grant(b, grant_d1[b], own_d1[b]);
 
-      // Classify the grant as the arbiter does. A deficit grant never goes to the slot owner,
-      // because an owner with a ready row always takes its slot, so an own-slot grant is exactly
-      // one to the owner of the slot.
+      // Classify the grant by the slot of its decision. An own-slot grant is exactly one to the
+      // slot's owner, because the owner takes its slot whenever it has a row ready.
       own[b] = wheel[b][slot_d1].valid && wheel[b][slot_d1].tenant == grant[b].tenant;
-      if (grant[b].valid && !own[b] && owns_slot(int'(grant[b].tenant))) outside_grants++;
+      if (grant[b].valid && !own[b] && owns_slot(int'(grant[b].tenant))) deficit_grants++;
       // Check that a claim takes the whole cycle and moves the slots behind it
       check(!(grant[b].valid && claim_d1[b]), $sformatf("bank %0d granted in a claimed cycle", b));
       if (grant[b].valid && tc.wheel) begin
@@ -1053,10 +1108,11 @@ module tb_ud_sched;
 
     // Take any number of requests in one cycle
     admits = 0;
+    urgent_now = 0;
     for (int t = 0; t < NumTenants; t++) begin
       plain_admits[t] = '0;
-      late_admits[t]  = '0;
       if (score_req[t].valid) begin
+        urgent_now += int'(score_req[t].urgent);
         check_offer(t);
         if (score_ready[t]) begin
           check_admit(t);
@@ -1064,23 +1120,15 @@ module tb_ud_sched;
           if (!score_req[t].urgent && !score_req[t].tag.token) begin
             plain_admits[t][score_req[t].tag.ctx] = 1'b1;
           end
-          if (!score_req[t].on_time && !score_req[t].tag.token) begin
-            late_admits[t][score_req[t].tag.ctx] = 1'b1;
-          end
         end
       end
     end
     if (admits >= 2) parallel_cycles++;
+    check(urgent_now <= 1, $sformatf("%0d urgent offers in one cycle", urgent_now));
 
     // Clear the released context after this cycle's offers, then mark the plain admissions
-    if (release_ctx.valid) begin
-      unreleased[release_ctx.tenant][release_ctx.ctx] = 1'b0;
-      unreleased_late[release_ctx.tenant][release_ctx.ctx] = 1'b0;
-    end
-    for (int t = 0; t < NumTenants; t++) begin
-      unreleased[t] |= plain_admits[t];
-      unreleased_late[t] |= late_admits[t];
-    end
+    if (release_ctx.valid) unreleased[release_ctx.tenant][release_ctx.ctx] = 1'b0;
+    for (int t = 0; t < NumTenants; t++) unreleased[t] |= plain_admits[t];
 
     if (fault.valid) begin
       faults_seen++;
@@ -1270,11 +1318,13 @@ module tb_ud_sched;
                          unchecked_offers));
       $display("  %0d refused as tokens, %0d refused behind an unreleased record", refused_tokens,
                refused_behind);
-      $display("  %0d urgent offers on time, %0d late for a row outside own slots, %s",
-               on_time_offers, outside_offers,
-               $sformatf("%0d late behind an unreleased late record, %0d grants outside own slots",
-                         late_behind_offers, outside_grants));
+      $display("  %0d refused as the tenant's slots differ between banks, %0d grants %s",
+               refused_same, deficit_grants, "to slot owners outside their slots");
     end
+    $display("  %0d first offers timed: %0d urgent after own-slot rows, %0d after %s",
+             timed_offers, own_offers, deficit_offers,
+             $sformatf("others, %0d held %0d cycles in all, %0d offered plain after a hold",
+                       held_offers, held_cycles, dropped_urgency));
     urgent_total += urgent_offers;
     refused_total += refused_offers;
     refused_tokens_total += refused_tokens;
@@ -1286,13 +1336,19 @@ module tb_ud_sched;
       check(refused_tokens > 0, "no token refused urgency");
       check(refused_behind > 0, "no offer refused urgency behind an unreleased record");
     end
-    if (tc.outside_grants) begin
-      check(outside_grants > 0, "no slot owner granted outside its slots");
-      check(outside_offers > 0, "no urgent offer late for a row outside own slots");
+    if (tc.skew_wheel) begin
+      check(urgent_offers > 0, "no urgent offer");
+      check(refused_same > 0, "no offer refused urgency on slots that differ between banks");
     end
-    if (tc.all_on_time) begin
-      check(on_time_offers > 0, "no offer on time");
-      check(outside_grants == 0, "a slot owner granted outside its slots");
+    if (tc.deficit_rows) begin
+      check(deficit_grants > 0, "no slot owner granted outside its slots");
+      check(deficit_offers > 0, "no urgent offer after a row outside own slots");
+      check(held_offers > 0, "no urgent offer held for an own-slot cycle");
+    end
+    if (tc.own_rows) begin
+      check(own_offers > 0, "no urgent offer after own-slot rows");
+      check(deficit_grants == 0 && deficit_offers == 0, "a slot owner granted outside its slots");
+      check(held_offers == 0, "an urgent offer held");
     end
     if (tc.parallel) begin
       check(parallel_cycles > 0, "no cycle with two admissions");
@@ -1370,8 +1426,9 @@ module tb_ud_sched;
     c.latency = 1'b0;
     c.bubble = 1'b0;
     c.parallel = 1'b0;
-    c.outside_grants = 1'b0;
-    c.all_on_time = 1'b0;
+    c.skew_wheel = 1'b0;
+    c.deficit_rows = 1'b0;
+    c.own_rows = 1'b0;
     c.abort_at = 0;
     return c;
   endfunction
@@ -1651,7 +1708,8 @@ module tb_ud_sched;
     list.push_back(c);
 
     // A slot owner with a fitting model and one row a bank gets two one-beat messages back to
-    // back, so it is backlogged and the first message's rows go in slots it does not own
+    // back, so it is backlogged and some rows go in slots it does not own. Their records still
+    // reach scoring urgent, in the owner's own-slot cycles only.
     c = base_cfg("owner_backlogged", 127);
     c.tenants = 1;
     c.frames = 60;
@@ -1674,10 +1732,11 @@ module tb_ud_sched;
     c.wheel = 1'b1;
     c.slot_stride = 8;
     c.fit = 1'b1;
-    c.outside_grants = 1'b1;
+    c.deficit_rows = 1'b1;
     list.push_back(c);
 
-    // The same owner with one message at a time, so every row goes in its own slots
+    // The same owner with one message at a time, so every row goes in its own slots and every
+    // urgent record is offered as soon as it is ready
     c = base_cfg("owner_on_time", 128);
     c.tenants = 1;
     c.frames = 60;
@@ -1700,7 +1759,34 @@ module tb_ud_sched;
     c.wheel = 1'b1;
     c.slot_stride = 8;
     c.fit = 1'b1;
-    c.all_on_time = 1'b1;
+    c.own_rows = 1'b1;
+    list.push_back(c);
+
+    // Four slot owners with fitting models, tenants 2 and 3 swapping slots in every odd bank, so
+    // only tenants 0 and 1 are urgent
+    c = base_cfg("wheel_skew", 129);
+    c.tenants = 4;
+    c.frames = 60;
+    c.min_len = 8;
+    c.max_len = 8;
+    c.min_payload = 8;
+    c.max_payload = 8;
+    c.max_offset = 4;
+    c.min_rows = 1;
+    c.max_rows = 1;
+    c.exact_rows = 1'b1;
+    c.type_pct = 100;
+    c.gap_pct = 0;
+    c.min_frame_gap = 12;
+    c.frame_gap = 16;
+    c.ready_pct = 100;
+    c.release_max = 4;
+    c.credit_max = 4;
+    c.no_overflow = 1'b1;
+    c.wheel = 1'b1;
+    c.slot_stride = 8;
+    c.fit = 1'b1;
+    c.skew_wheel = 1'b1;
     list.push_back(c);
 
     // Unequal rows per bank and model changes under back-to-back traffic
@@ -1838,6 +1924,31 @@ module tb_ud_sched;
       end
     end
     return trees;
+  endfunction
+
+  // Check that a tenant owns the same slots in every bank
+  function automatic bit same_slots(int t);
+    for (int b = 1; b < NumBanks; b++) begin
+      for (int i = 0; i < WheelSlots; i++) begin
+        if ((wheel[b][i].valid && int'(wheel[b][i].tenant) == t)
+            != (wheel[0][i].valid && int'(wheel[0][i].tenant) == t)) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // A cycle is aligned for a tenant when a grant decided in its slot would finish in it. The
+  // decision came OfferDelay cycles earlier, in bank 0's wheel slot of that cycle.
+  function automatic bit aligned(int t, longint at);
+    longint decided;
+    int slot;
+    decided = at - longint'(OfferDelay);
+    if (decided < 1 || decided > cycle || cycle - decided >= longint'(SlotHistory)) return 1'b0;
+    slot = slot_seen[int'(decided%longint'(SlotHistory))];
+    if (slot < 0) return 1'b0;
+    return wheel[0][slot].valid && int'(wheel[0][slot].tenant) == t;
   endfunction
 
   // A tenant inside its share owns a wheel slot in some bank

@@ -70,8 +70,9 @@ package ud_sched_tb_pkg;
     bit latency;
     bit bubble;
     bit parallel;
-    bit outside_grants;
-    bit all_on_time;
+    bit skew_wheel;
+    bit deficit_rows;
+    bit own_rows;
     int abort_at;
   } test_cfg_t;
 
@@ -96,7 +97,8 @@ package ud_sched_tb_pkg;
     bit strict[NumTenants];
     bit slot[NumTenants];
     bit admitted[NumTenants];
-    bit outside[NumTenants];
+    bit offered[NumTenants];
+    bit last_own[NumTenants];
     int next_row[NumTenants][NumBanks];
     longint last_grant[NumTenants];
 
@@ -115,7 +117,8 @@ package ud_sched_tb_pkg;
         strict[t]     = 1'b1;
         slot[t]       = 1'b0;
         admitted[t]   = 1'b0;
-        outside[t]    = 1'b0;
+        offered[t]    = 1'b0;
+        last_own[t]   = 1'b0;
         last_grant[t] = -1;
         for (int b = 0; b < NumBanks; b++) next_row[t][b] = 0;
       end
