@@ -95,7 +95,8 @@ module ud_sched_urgency
     else $error("ud_sched_urgency: urgent token of tenant %0d", t);
 
     a_urgent_aligned :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) offer_o[t] && urgent_o[t] |-> aligned[t])
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        offer_o[t] && urgent_o[t] |-> aligned[t])
     else $error("ud_sched_urgency: urgent offer of tenant %0d outside its own-slot cycles", t);
 
     a_plain_at_once :
