@@ -8,14 +8,14 @@ module ud_formal_leaf
     parameter int unsigned NewSpacing = Spacing - 3,
     parameter int unsigned WriteBound = NewSpacing + LostBound
 ) (
-    input logic                                             clk_i,
-    input ud_score_req_t  [NumTenants-1:0]                  score_req_i,
-    input ud_tenant_cfg_t [NumTenants-1:0]                  tenant_cfg_i,
-    input ud_desc_t       [NumTenants-1:0][            1:0] desc_i,
-    input ud_frame_t                                        frame_i,
-    input ud_tree_wr_t                                      tree_wr_i,
-    input ud_leaf_wr_t                                      leaf_wr_i,
-    input ud_exit_rsp_t   [  NumBanks-1:0][NumSubBanks-1:0] exit_rsp_i
+    input logic                                                            clk_i,
+    input ud_score_req_t  [NumTenants-1:0]                                 score_req_i,
+    input ud_tenant_cfg_t [NumTenants-1:0]                                 tenant_cfg_i,
+    input ud_desc_t       [NumTenants-1:0][            1:0]                desc_i,
+    input ud_frame_t                                                       frame_i,
+    input ud_tree_wr_t                                                     tree_wr_i,
+    input ud_leaf_wr_t                                                     leaf_wr_i,
+    input ud_exit_rsp_t   [  NumBanks-1:0][NumSubBanks-1:0][LeafReads-1:0] exit_rsp_i
 );
 
   localparam int unsigned TallyW = 10;
@@ -28,7 +28,7 @@ module ud_formal_leaf
   ud_score_req_t                   score_req        [NumTenants];
   ud_tenant_cfg_t                  tenant_cfg       [NumTenants];
   ud_desc_t                        desc             [NumTenants] [          2];
-  ud_exit_rsp_t                    exit_rsp         [  NumBanks] [NumSubBanks];
+  ud_exit_rsp_t                    exit_rsp         [  NumBanks] [NumSubBanks] [LeafReads];
   logic           [NumTenants-1:0] score_ready;
   logic                            leaf_wr_ready;
   ud_sums_t                        sums;
@@ -70,7 +70,9 @@ module ud_formal_leaf
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     for (genvar h = 0; h < NumSubBanks; h++) begin : g_sub
-      assign exit_rsp[b][h] = exit_rsp_i[b][h];
+      for (genvar r = 0; r < LeafReads; r++) begin : g_read
+        assign exit_rsp[b][h][r] = exit_rsp_i[b][h][r];
+      end
     end
   end
 
@@ -105,7 +107,7 @@ module ud_formal_leaf
   assign pending = leaf_wr_i.valid;
   assign spacing = u_dut.spacing_q;
   assign lost = pending && !leaf_wr_ready && (spacing == '0);
-  assign target_busy = u_dut.exit_valid_q[leaf_wr_i.bank][leaf_wr_i.sub];
+  assign target_busy = (u_dut.exit_valid_q[leaf_wr_i.bank][leaf_wr_i.sub] != '0);
 
   // Count the cycles a host write waits, and those it loses
   always_ff @(posedge clk_i) begin
@@ -217,7 +219,7 @@ module ud_formal_leaf
       always_comb begin
         if (rst_n) begin
           p_token_no_read :
-          assert (!u_dut.exit_valid_q[b][h] || (u_dut.job_valid[u_dut.exit_job_q[b][h]]
+          assert (u_dut.exit_valid_q[b][h] == '0 || (u_dut.job_valid[u_dut.exit_job_q[b][h]]
               && !u_dut.job_tag_q[u_dut.exit_job_q[b][h]].token));
         end
       end

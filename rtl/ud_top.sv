@@ -78,8 +78,8 @@ module ud_top
   ud_fvec_t        opvec           [NumTenants][2];
   ud_merge_t       merge           [NumBanks];
   ud_alloc_t       alloc           [NumTenants];
-  ud_exit_req_t    exit_req        [NumBanks][NumSubBanks];
-  ud_exit_rsp_t    exit_rsp        [NumBanks][NumSubBanks];
+  ud_exit_req_t    exit_req        [NumBanks][NumSubBanks][LeafReads];
+  ud_exit_rsp_t    exit_rsp        [NumBanks][NumSubBanks][LeafReads];
   ud_score_req_t   score_req       [NumTenants];
   logic [NumTenants-1:0] score_ready;
   ud_sums_t        sums;

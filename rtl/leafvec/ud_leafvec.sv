@@ -12,8 +12,8 @@ module ud_leafvec
     // verilator lint_off UNUSEDSIGNAL
     input  merge_t       merge_i   [  NumBanks],
     // verilator lint_on UNUSEDSIGNAL
-    input  ud_exit_req_t exit_req_i[  NumBanks][NumSubBanks],
-    output ud_exit_rsp_t exit_rsp_o[  NumBanks][NumSubBanks]
+    input  ud_exit_req_t exit_req_i[  NumBanks][NumSubBanks][LeafReads],
+    output ud_exit_rsp_t exit_rsp_o[  NumBanks][NumSubBanks][LeafReads]
 );
 
   logic [NumLeaves-1:0] vec_q    [NumBanks][NumSlots][NumContexts];
@@ -61,42 +61,47 @@ module ud_leafvec
       end
     end
 
-    // Find the exit leaf of each request
+    // Find the exit leaf of each read
     for (genvar h = 0; h < NumSubBanks; h++) begin : g_exit
-      logic [NumLeaves-1:0] exit_vec;
-      logic                 exit_found;
-      logic [    LeafW-1:0] exit_leaf;
+      for (genvar r = 0; r < LeafReads; r++) begin : g_read
+        logic [    SlotW-1:0] exit_slot;
+        logic [NumLeaves-1:0] exit_vec;
+        logic                 exit_found;
+        logic [    LeafW-1:0] exit_leaf;
 
-      // Sub-bank h only serves trees of slot parity h, so the mux covers half the slots.
-      assign exit_vec = vec_q[b][{exit_req_i[b][h].slot[SlotW-1:1], 1'(h)}][exit_req_i[b][h].ctx];
+        // Sub-bank h only serves trees of slot parity h, so the mux covers half the slots.
+        assign exit_slot = {exit_req_i[b][h][r].slot[SlotW-1:1], 1'(h)};
+        assign exit_vec  = vec_q[b][exit_slot][exit_req_i[b][h][r].ctx];
 
-      ud_lowest_one #(
-          .Width(NumLeaves)
-      ) u_lowest (
-          .bits_i (exit_vec),
-          .found_o(exit_found),
-          .index_o(exit_leaf)
-      );
+        ud_lowest_one #(
+            .Width(NumLeaves)
+        ) u_lowest (
+            .bits_i (exit_vec),
+            .found_o(exit_found),
+            .index_o(exit_leaf)
+        );
 
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          exit_rsp_o[b][h] <= '0;
-        end else begin
-          exit_rsp_o[b][h].valid <= exit_req_i[b][h].valid;
-          if (exit_req_i[b][h].valid) begin
-            exit_rsp_o[b][h].leaf <= exit_leaf;
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            exit_rsp_o[b][h][r] <= '0;
+          end else begin
+            exit_rsp_o[b][h][r].valid <= exit_req_i[b][h][r].valid;
+            if (exit_req_i[b][h][r].valid) begin
+              exit_rsp_o[b][h][r].leaf <= exit_leaf;
+            end
           end
         end
-      end
 
 `ifndef SYNTHESIS
-      // Lint counts the reset in disable iff as a synchronous use of it.
-      // verilator lint_off SYNCASYNCNET
-      a_exit_found :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) exit_req_i[b][h].valid |-> exit_found)
-      else $error("ud_leafvec: bank %0d exit request on an empty vector", b);
-      // verilator lint_on SYNCASYNCNET
+        // Lint counts the reset in disable iff as a synchronous use of it.
+        // verilator lint_off SYNCASYNCNET
+        a_exit_found :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            exit_req_i[b][h][r].valid |-> exit_found)
+        else $error("ud_leafvec: bank %0d exit request on an empty vector", b);
+        // verilator lint_on SYNCASYNCNET
 `endif
+      end
     end
   end
 
@@ -141,11 +146,15 @@ module ud_leafvec
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_check_bank
     for (genvar h = 0; h < NumSubBanks; h++) begin : g_check_sub
-      a_exit_parity :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          exit_req_i[b][h].valid |-> (32'(exit_req_i[b][h].slot[0]) == h))
-      else
-        $error("ud_leafvec: exit request of bank %0d sub-bank %0d has the wrong slot parity", b, h);
+      for (genvar r = 0; r < LeafReads; r++) begin : g_check_read
+        a_exit_parity :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            exit_req_i[b][h][r].valid |-> (32'(exit_req_i[b][h][r].slot[0]) == h))
+        else
+          $error(
+              "ud_leafvec: exit request of bank %0d sub-bank %0d has the wrong slot parity", b, h
+          );
+      end
     end
   end
 

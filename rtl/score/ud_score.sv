@@ -20,8 +20,8 @@ module ud_score
     input  ud_tree_wr_t                     tree_wr_i,
     input  ud_leaf_wr_t                     leaf_wr_i,
     output logic                            leaf_wr_ready_o,
-    output ud_exit_req_t                    exit_req_o     [  NumBanks][NumSubBanks],
-    input  ud_exit_rsp_t                    exit_rsp_i     [  NumBanks][NumSubBanks],
+    output ud_exit_req_t                    exit_req_o     [  NumBanks][NumSubBanks][LeafReads],
+    input  ud_exit_rsp_t                    exit_rsp_i     [  NumBanks][NumSubBanks][LeafReads],
     output sums_t                           sums_o,
     output ud_fault_t                       fault_o
 );
@@ -40,74 +40,79 @@ module ud_score
   localparam int unsigned WaitW = $clog2(ClaimAfter + 1);
 
   typedef logic [NumBanks-1:0][NumSubBanks-1:0][SubSlots-1:0] tree_set_t;
+  typedef logic [NumBanks-1:0][NumSubBanks-1:0][SubSlotW-1:0] tree_index_t;
 
   // Scoring slots, called jobs here, numbered by tenant and then by the tenant's own job
-  logic         [   NumJobs-1:0]                                             job_valid;
-  logic         [   NumJobs-1:0]                                             job_urgent;
-  logic         [   NumJobs-1:0]                                             job_on_time;
-  logic         [   NumJobs-1:0]                                             job_fault_q;
-  logic         [   NumJobs-1:0]                                             job_done_q;
-  ud_tag_t      [   NumJobs-1:0]                                             job_tag_q;
-  tree_set_t    [   NumJobs-1:0]                                             job_pending_q;
-  logic         [   NumJobs-1:0][      NoutW-1:0]                            job_nout;
-  logic         [   NumJobs-1:0][ NumClasses-1:0][      SumW-1:0]            job_base;
+  logic         [   NumJobs-1:0]                                              job_valid;
+  logic         [   NumJobs-1:0]                                              job_urgent;
+  logic         [   NumJobs-1:0]                                              job_on_time;
+  logic         [   NumJobs-1:0]                                              job_fault_q;
+  logic         [   NumJobs-1:0]                                              job_done_q;
+  ud_tag_t      [   NumJobs-1:0]                                              job_tag_q;
+  tree_set_t    [   NumJobs-1:0]                                              job_pending_q;
+  logic         [   NumJobs-1:0][      NoutW-1:0]                             job_nout;
+  logic         [   NumJobs-1:0][ NumClasses-1:0][       SumW-1:0]            job_base;
 
-  logic         [   NumJobs-1:0]                                             job_fault_d;
-  logic         [   NumJobs-1:0]                                             job_done_d;
-  tree_set_t    [   NumJobs-1:0]                                             job_pending_d;
+  logic         [   NumJobs-1:0]                                              job_fault_d;
+  logic         [   NumJobs-1:0]                                              job_done_d;
+  tree_set_t    [   NumJobs-1:0]                                              job_pending_d;
 
   // Admission
-  tree_set_t    [NumTenants-1:0]                                             request_trees;
-  logic         [NumTenants-1:0]                                             request_token;
-  logic         [NumTenants-1:0]                                             request_void;
-  logic         [NumTenants-1:0]                                             request_valid;
-  logic         [NumTenants-1:0]                                             request_urgent;
-  logic         [NumTenants-1:0]                                             request_on_time;
-  logic         [   NumJobs-1:0]                                             load;
-  tree_set_t    [   NumJobs-1:0]                                             job_trees;
-  logic         [   NumJobs-1:0][       CtxW-1:0]                            job_ctx;
+  tree_set_t    [NumTenants-1:0]                                              request_trees;
+  logic         [NumTenants-1:0]                                              request_token;
+  logic         [NumTenants-1:0]                                              request_void;
+  logic         [NumTenants-1:0]                                              request_valid;
+  logic         [NumTenants-1:0]                                              request_urgent;
+  logic         [NumTenants-1:0]                                              request_on_time;
+  logic         [   NumJobs-1:0]                                              load;
+  tree_set_t    [   NumJobs-1:0]                                              job_trees;
+  logic         [   NumJobs-1:0][       CtxW-1:0]                             job_ctx;
 
   // Sub-bank service
-  logic         [   NumJobs-1:0][    NumJobs-1:0]                            beats;
-  logic         [  NumBanks-1:0][NumSubBanks-1:0][   NumJobs-1:0]            need;
-  logic         [  NumBanks-1:0][NumSubBanks-1:0][   NumJobs-1:0]            win;
-  logic         [  NumBanks-1:0][NumSubBanks-1:0]                            blocked;
-  tree_set_t    [   NumJobs-1:0]                                             taken;
-  ud_exit_req_t [  NumBanks-1:0][NumSubBanks-1:0]                            exit_req_d;
-  logic         [  NumBanks-1:0][NumSubBanks-1:0][      JobW-1:0]            exit_job_d;
-  logic         [  NumBanks-1:0][NumSubBanks-1:0]                            exit_valid_q;
-  ud_exit_req_t [  NumBanks-1:0][NumSubBanks-1:0]                            exit_req_q;
-  logic         [  NumBanks-1:0][NumSubBanks-1:0][      JobW-1:0]            exit_job_q;
+  logic         [   NumJobs-1:0][    NumJobs-1:0]                             beats;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0][    NumJobs-1:0]            need;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0][    NumJobs-1:0]            win;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0]                             blocked;
+  tree_set_t    [   NumJobs-1:0]                                              job_ends;
+  tree_index_t  [   NumJobs-1:0]                                              low_tree;
+  tree_index_t  [   NumJobs-1:0]                                              high_tree;
+  logic         [   NumJobs-1:0][   NumBanks-1:0][NumSubBanks-1:0]            pair;
+  tree_set_t    [   NumJobs-1:0]                                              taken;
+  ud_exit_req_t [  NumBanks-1:0][NumSubBanks-1:0][  LeafReads-1:0]            exit_req_d;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0][       JobW-1:0]            exit_job_d;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0][  LeafReads-1:0]            exit_valid_q;
+  ud_exit_req_t [  NumBanks-1:0][NumSubBanks-1:0][  LeafReads-1:0]            exit_req_q;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0][       JobW-1:0]            exit_job_q;
 
   // Trees and leaf fetch
-  ud_tree_t     [  NumBanks-1:0][   NumSlots-1:0]                            tree_q;
-  logic         [  NumBanks-1:0][NumSubBanks-1:0][   TenantW-1:0]            fetch_tenant;
-  ud_tree_t     [  NumBanks-1:0][NumSubBanks-1:0]                            fetch_tree;
-  logic         [  NumBanks-1:0][NumSubBanks-1:0]                            fetch_counted;
-  ud_exit_rsp_t [  NumBanks-1:0][NumSubBanks-1:0]                            exit_rsp;
-  logic         [NumTenants-1:0][  LeafAddrW-1:0]                            leaf_lo;
-  logic         [NumTenants-1:0][  LeafAddrW-1:0]                            leaf_hi;
-  logic         [  NumBanks-1:0]                                             bank_wr_ready;
-  logic         [  NumBanks-1:0][NumSubBanks-1:0]                            busy;
-  logic         [  NumBanks-1:0][NumSubBanks-1:0][      JobW-1:0]            busy_job;
-  ud_fault_t    [  NumBanks-1:0][NumSubBanks-1:0]                            bank_fault;
-  logic         [  NumBanks-1:0][    NumJobs-1:0][NumClasses-1:0][PartW-1:0] bank_part;
+  ud_tree_t     [  NumBanks-1:0][   NumSlots-1:0]                             tree_q;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0][    TenantW-1:0]            fetch_tenant;
+  ud_tree_t     [  NumBanks-1:0][NumSubBanks-1:0][  LeafReads-1:0]            fetch_tree;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0][  LeafReads-1:0]            fetch_counted;
+  ud_exit_rsp_t [  NumBanks-1:0][NumSubBanks-1:0][  LeafReads-1:0]            exit_rsp;
+  logic         [NumTenants-1:0][  LeafAddrW-1:0]                             leaf_lo;
+  logic         [NumTenants-1:0][  LeafAddrW-1:0]                             leaf_hi;
+  logic         [  NumBanks-1:0]                                              bank_wr_ready;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0]                             busy;
+  logic         [  NumBanks-1:0][NumSubBanks-1:0][       JobW-1:0]            busy_job;
+  ud_fault_t    [  NumBanks-1:0][NumSubBanks-1:0][  LeafReads-1:0]            bank_fault;
+  logic         [  NumBanks-1:0][    NumJobs-1:0][ NumClasses-1:0][PartW-1:0] bank_part;
 
   // Completion
-  logic         [   NumJobs-1:0]                                             in_exit;
-  logic         [   NumJobs-1:0]                                             in_answer;
-  logic         [   NumJobs-1:0]                                             leaving;
-  logic         [      JobW-1:0]                                             finish_job;
-  logic         [  NumBanks-1:0][ NumClasses-1:0][     PartW-1:0]            finish_part;
-  logic         [     NoutW-1:0]                                             finish_nout;
-  logic         [NumClasses-1:0][       SumW-1:0]                            finish_base;
+  logic         [   NumJobs-1:0]                                              in_exit;
+  logic         [   NumJobs-1:0]                                              in_answer;
+  logic         [   NumJobs-1:0]                                              leaving;
+  logic         [      JobW-1:0]                                              finish_job;
+  logic         [  NumBanks-1:0][ NumClasses-1:0][      PartW-1:0]            finish_part;
+  logic         [     NoutW-1:0]                                              finish_nout;
+  logic         [NumClasses-1:0][       SumW-1:0]                             finish_base;
 
   // Host leaf writes
-  logic                                                                      claim;
-  logic                                                                      target_any;
-  logic                                                                      target_busy_next;
-  logic         [  SpacingW-1:0]                                             spacing_q;
-  logic         [     WaitW-1:0]                                             wait_q;
+  logic                                                                       claim;
+  logic                                                                       target_any;
+  logic                                                                       target_busy_next;
+  logic         [  SpacingW-1:0]                                              spacing_q;
+  logic         [     WaitW-1:0]                                              wait_q;
 
   // ---------------------------------------------------------------------------
   // Admission
@@ -180,7 +185,7 @@ module ud_score
   end
 
   // ---------------------------------------------------------------------------
-  // Sub-bank service, one tree per sub-bank and cycle
+  // Sub-bank service, up to two trees of one job per sub-bank and cycle
 
   // Pick the winner of every sub-bank
   for (genvar b = 0; b < NumBanks; b++) begin : g_pick
@@ -201,7 +206,19 @@ module ud_score
     end
   end
 
-  // Take the lowest pending tree of the winner
+  // Find every job's lowest and highest pending tree of each sub-bank beside the pick
+  for (genvar j = 0; j < NumJobs; j++) begin : g_ends
+    for (genvar b = 0; b < NumBanks; b++) begin : g_ends_bank
+      for (genvar h = 0; h < NumSubBanks; h++) begin : g_ends_sub
+        assign job_ends[j][b][h] = lowest_one(job_trees[j][b][h]) | highest_one(job_trees[j][b][h]);
+        assign low_tree[j][b][h] = lowest(job_trees[j][b][h]);
+        assign high_tree[j][b][h] = highest(job_trees[j][b][h]);
+        assign pair[j][b][h] = ((job_trees[j][b][h] & (job_trees[j][b][h] - 1'b1)) != '0);
+      end
+    end
+  end
+
+  // Give the winner's lowest tree to read 0 and its highest to read 1 when they differ
   always_comb begin
     taken = '0;
     exit_req_d = '0;
@@ -210,10 +227,14 @@ module ud_score
       for (int h = 0; h < NumSubBanks; h++) begin
         for (int j = 0; j < NumJobs; j++) begin
           if (win[b][h][j] && !blocked[b][h]) begin
-            taken[j][b][h] = job_trees[j][b][h] & (~job_trees[j][b][h] + 1'b1);
-            exit_req_d[b][h].valid = 1'b1;
-            exit_req_d[b][h].slot = exit_req_d[b][h].slot | {lowest(job_trees[j][b][h]), 1'(h)};
-            exit_req_d[b][h].ctx = exit_req_d[b][h].ctx | job_ctx[j];
+            taken[j][b][h] = job_ends[j][b][h];
+            exit_req_d[b][h][0].valid = 1'b1;
+            exit_req_d[b][h][0].slot = exit_req_d[b][h][0].slot | {low_tree[j][b][h], 1'(h)};
+            exit_req_d[b][h][1].valid = exit_req_d[b][h][1].valid | pair[j][b][h];
+            exit_req_d[b][h][1].slot = exit_req_d[b][h][1].slot | {high_tree[j][b][h], 1'(h)};
+            for (int r = 0; r < LeafReads; r++) begin
+              exit_req_d[b][h][r].ctx = exit_req_d[b][h][r].ctx | job_ctx[j];
+            end
             exit_job_d[b][h] = exit_job_d[b][h] | JobW'(j);
           end
         end
@@ -227,7 +248,9 @@ module ud_score
     end else begin
       for (int b = 0; b < NumBanks; b++) begin
         for (int h = 0; h < NumSubBanks; h++) begin
-          exit_valid_q[b][h] <= exit_req_d[b][h].valid;
+          for (int r = 0; r < LeafReads; r++) begin
+            exit_valid_q[b][h][r] <= exit_req_d[b][h][r].valid;
+          end
         end
       end
     end
@@ -236,9 +259,13 @@ module ud_score
   always_ff @(posedge clk_i) begin
     for (int b = 0; b < NumBanks; b++) begin
       for (int h = 0; h < NumSubBanks; h++) begin
-        if (exit_req_d[b][h].valid) begin
-          exit_req_q[b][h] <= exit_req_d[b][h];
+        if (exit_req_d[b][h][0].valid) begin
           exit_job_q[b][h] <= exit_job_d[b][h];
+        end
+        for (int r = 0; r < LeafReads; r++) begin
+          if (exit_req_d[b][h][r].valid) begin
+            exit_req_q[b][h][r] <= exit_req_d[b][h][r];
+          end
         end
       end
     end
@@ -246,11 +273,13 @@ module ud_score
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_exit
     for (genvar h = 0; h < NumSubBanks; h++) begin : g_sub
-      always_comb begin
-        exit_req_o[b][h]       = exit_req_q[b][h];
-        exit_req_o[b][h].valid = exit_valid_q[b][h];
+      for (genvar r = 0; r < LeafReads; r++) begin : g_read
+        always_comb begin
+          exit_req_o[b][h][r]       = exit_req_q[b][h][r];
+          exit_req_o[b][h][r].valid = exit_valid_q[b][h][r];
+        end
+        assign exit_rsp[b][h][r] = exit_rsp_i[b][h][r];
       end
-      assign exit_rsp[b][h] = exit_rsp_i[b][h];
     end
   end
 
@@ -264,14 +293,16 @@ module ud_score
       job_fault_d[j] = job_fault_q[j];
       for (int b = 0; b < NumBanks; b++) begin
         for (int h = 0; h < NumSubBanks; h++) begin
-          if (exit_valid_q[b][h] && (32'(exit_job_q[b][h]) == j)) begin
+          if ((exit_valid_q[b][h] != '0) && (32'(exit_job_q[b][h]) == j)) begin
             in_exit[j] = 1'b1;
           end
           if (busy[b][h] && (32'(busy_job[b][h]) == j)) begin
             in_answer[j] = 1'b1;
           end
-          if (bank_fault[b][h].valid && (32'(busy_job[b][h]) == j)) begin
-            job_fault_d[j] = 1'b1;
+          for (int r = 0; r < LeafReads; r++) begin
+            if (bank_fault[b][h][r].valid && (32'(busy_job[b][h]) == j)) begin
+              job_fault_d[j] = 1'b1;
+            end
           end
         end
       end
@@ -385,9 +416,11 @@ module ud_score
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       for (int h = 0; h < NumSubBanks; h++) begin
-        fetch_tree[b][h] = tree_q[b][exit_req_q[b][h].slot];
         fetch_tenant[b][h] = TenantW'(exit_job_q[b][h] >> OwnW);
-        fetch_counted[b][h] = (NoutW'(fetch_tree[b][h].cls) < job_nout[exit_job_q[b][h]]);
+        for (int r = 0; r < LeafReads; r++) begin
+          fetch_tree[b][h][r] = tree_q[b][exit_req_q[b][h][r].slot];
+          fetch_counted[b][h][r] = (NoutW'(fetch_tree[b][h][r].cls) < job_nout[exit_job_q[b][h]]);
+        end
       end
     end
   end
@@ -403,14 +436,6 @@ module ud_score
   // Banks
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    logic [NumSubBanks-1:0]           fetch_valid;
-    logic [NumSubBanks-1:0][JobW-1:0] fetch_job;
-
-    for (genvar h = 0; h < NumSubBanks; h++) begin : g_sub
-      assign fetch_valid[h] = exit_valid_q[b][h];
-      assign fetch_job[h]   = exit_job_q[b][h];
-    end
-
     ud_score_bank #(
         .Bank   (b),
         .NumJobs(NumJobs),
@@ -419,8 +444,8 @@ module ud_score
     ) u_bank (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .fetch_valid_i  (fetch_valid),
-        .fetch_job_i    (fetch_job),
+        .fetch_valid_i  (exit_valid_q[b]),
+        .fetch_job_i    (exit_job_q[b]),
         .fetch_tenant_i (fetch_tenant[b]),
         .fetch_tree_i   (fetch_tree[b]),
         .fetch_counted_i(fetch_counted[b]),
@@ -438,7 +463,9 @@ module ud_score
   end
 
   // Report leaf faults, one tenant a cycle
-  ud_score_fault u_fault (
+  ud_score_fault #(
+      .NumSources(NumBanks * NumSubBanks * LeafReads)
+  ) u_fault (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .fault_i(bank_fault),
@@ -450,12 +477,13 @@ module ud_score
 
   assign leaf_wr_ready_o = |bank_wr_ready;
 
-  // Hold back the tree that the target sub-bank would serve, so that the write finds its RAM idle
-  // two cycles later. The claim is taken after the write has lost 254 cycles to reads, at most
-  // once in 64 cycles, and only when the RAM is not already free in the next cycle. It holds the
-  // read whatever tenant wins it, because a bound on the write must not depend on traffic.
+  // Hold back the reads that the target sub-bank would serve, so that the write finds its RAM
+  // copies idle two cycles later. The claim is taken after the write has lost 254 cycles to
+  // reads, at most once in 64 cycles, and only when the RAMs are not already free in the next
+  // cycle. It holds the reads whatever tenant wins them, because a bound on the write must not
+  // depend on traffic.
   assign target_any = need[leaf_wr_i.bank][leaf_wr_i.sub] != '0;
-  assign target_busy_next = exit_valid_q[leaf_wr_i.bank][leaf_wr_i.sub];
+  assign target_busy_next = (exit_valid_q[leaf_wr_i.bank][leaf_wr_i.sub] != '0);
   assign claim = leaf_wr_i.valid && !leaf_wr_ready_o && (spacing_q == '0)
       && (wait_q == WaitW'(ClaimAfter)) && target_busy_next && target_any;
 
@@ -487,13 +515,35 @@ module ud_score
   end
 
   // ---------------------------------------------------------------------------
-  // Lowest set bit of a sub-bank tree set
+  // Lowest and highest set bit of a sub-bank tree set, as index or one-hot
   function automatic logic [SubSlotW-1:0] lowest(logic [SubSlots-1:0] set);
     lowest = '0;
     for (int k = SubSlots - 1; k >= 0; k--) begin
       if (set[k]) begin
         lowest = SubSlotW'(k);
       end
+    end
+  endfunction
+
+  function automatic logic [SubSlotW-1:0] highest(logic [SubSlots-1:0] set);
+    highest = '0;
+    for (int k = 0; k < SubSlots; k++) begin
+      if (set[k]) begin
+        highest = SubSlotW'(k);
+      end
+    end
+  endfunction
+
+  function automatic logic [SubSlots-1:0] lowest_one(logic [SubSlots-1:0] set);
+    return set & (~set + 1'b1);
+  endfunction
+
+  function automatic logic [SubSlots-1:0] highest_one(logic [SubSlots-1:0] set);
+    logic above;
+    above = 1'b0;
+    for (int k = SubSlots - 1; k >= 0; k--) begin
+      highest_one[k] = set[k] && !above;
+      above = above || set[k];
     end
   endfunction
 
@@ -544,9 +594,18 @@ module ud_score
       target_any == winner_any[leaf_wr_i.bank][leaf_wr_i.sub])
   else $error("ud_score: host write target terms differ from the sub-bank's winner");
 
+  // Check that a claim holds every read of its target
+  logic target_read_d;
+
+  always_comb begin
+    target_read_d = 1'b0;
+    for (int r = 0; r < LeafReads; r++) begin
+      target_read_d = target_read_d || exit_req_d[leaf_wr_i.bank][leaf_wr_i.sub][r].valid;
+    end
+  end
+
   a_claim_blocks :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      claim |-> !exit_req_d[leaf_wr_i.bank][leaf_wr_i.sub].valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> !target_read_d)
   else $error("ud_score: host write claim let a leaf read through");
 
   a_claim_spacing :
@@ -598,18 +657,29 @@ module ud_score
     for (genvar h = 0; h < NumSubBanks; h++) begin : g_check_sub
       a_exit_of_valid_job :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          exit_valid_q[b][h] |-> job_valid[exit_job_q[b][h]])
+          (exit_valid_q[b][h] != '0) |-> job_valid[exit_job_q[b][h]])
       else $error("ud_score: exit request of an idle job");
 
       a_token_no_read :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          exit_valid_q[b][h] |-> !job_tag_q[exit_job_q[b][h]].token)
+          (exit_valid_q[b][h] != '0) |-> !job_tag_q[exit_job_q[b][h]].token)
       else $error("ud_score: exit request of a token");
+
+      a_second_read_apart :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          exit_valid_q[b][h][1] |-> exit_valid_q[b][h][0]
+          && (exit_req_q[b][h][1].slot > exit_req_q[b][h][0].slot)
+          && (exit_req_q[b][h][1].ctx == exit_req_q[b][h][0].ctx))
+      else $error("ud_score: second leaf read of sub-bank %0d of bank %0d repeats the first", h, b);
 
       a_one_winner :
       assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(win[b][h]))
       else $error("ud_score: two jobs win leaf sub-bank %0d of bank %0d", h, b);
     end
+  end
+  // The lowest and highest pending trees fill exactly two reads
+  if (LeafReads != 2) begin : g_reads_unsupported
+    $error("ud_score: %0d leaf reads per sub-bank, the tree pick serves two", LeafReads);
   end
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -3,7 +3,7 @@
 module ud_score_fault
   import ud_pkg::*;
 #(
-    parameter int unsigned NumSources = NumBanks * NumSubBanks
+    parameter int unsigned NumSources = NumBanks * NumSubBanks * LeafReads
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
