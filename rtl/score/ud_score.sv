@@ -45,7 +45,6 @@ module ud_score
   // Scoring slots, called jobs here, numbered by tenant and then by the tenant's own job
   logic         [   NumJobs-1:0]                                              job_valid;
   logic         [   NumJobs-1:0]                                              job_urgent;
-  logic         [   NumJobs-1:0]                                              job_on_time;
   logic         [   NumJobs-1:0]                                              job_fault_q;
   logic         [   NumJobs-1:0]                                              job_done_q;
   ud_tag_t      [   NumJobs-1:0]                                              job_tag_q;
@@ -63,7 +62,6 @@ module ud_score
   logic         [NumTenants-1:0]                                              request_void;
   logic         [NumTenants-1:0]                                              request_valid;
   logic         [NumTenants-1:0]                                              request_urgent;
-  logic         [NumTenants-1:0]                                              request_on_time;
   logic         [   NumJobs-1:0]                                              load;
   tree_set_t    [   NumJobs-1:0]                                              job_trees;
   logic         [   NumJobs-1:0][       CtxW-1:0]                             job_ctx;
@@ -119,10 +117,9 @@ module ud_score
 
   always_comb begin
     for (int t = 0; t < NumTenants; t++) begin
-      request_valid[t]   = score_req_i[t].valid;
-      request_urgent[t]  = score_req_i[t].urgent;
-      request_on_time[t] = score_req_i[t].on_time;
-      request_token[t]   = score_req_i[t].tag.token;
+      request_valid[t]  = score_req_i[t].valid;
+      request_urgent[t] = score_req_i[t].urgent;
+      request_token[t]  = score_req_i[t].tag.token;
     end
   end
 
@@ -156,20 +153,18 @@ module ud_score
       .NumJobs   (NumJobs),
       .JobW      (JobW)
   ) u_jobs (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_valid_i  (request_valid),
-      .req_urgent_i (request_urgent),
-      .req_on_time_i(request_on_time),
-      .done_i       (job_done_q),
-      .ready_o      (score_ready_o),
-      .load_o       (load),
-      .valid_o      (job_valid),
-      .urgent_o     (job_urgent),
-      .on_time_o    (job_on_time),
-      .beats_o      (beats),
-      .leave_o      (leaving),
-      .leave_job_o  (finish_job)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_valid_i (request_valid),
+      .req_urgent_i(request_urgent),
+      .done_i      (job_done_q),
+      .ready_o     (score_ready_o),
+      .load_o      (load),
+      .valid_o     (job_valid),
+      .urgent_o    (job_urgent),
+      .beats_o     (beats),
+      .leave_o     (leaving),
+      .leave_job_o (finish_job)
   );
 
   // Merge each job's pending trees with the request it loads, since an idle job has none
@@ -389,7 +384,6 @@ module ud_score
       .rst_ni  (rst_ni),
       .valid_i (|leaving),
       .urgent_i(job_urgent[finish_job]),
-      .on_time_i(job_on_time[finish_job]),
       .fault_i (job_fault_q[finish_job]),
       .tag_i   (job_tag_q[finish_job]),
       .nout_i  (finish_nout),

@@ -11,13 +11,11 @@ module ud_score_jobs
     input  logic                               rst_ni,
     input  logic [NumTenants-1:0]              req_valid_i,
     input  logic [NumTenants-1:0]              req_urgent_i,
-    input  logic [NumTenants-1:0]              req_on_time_i,
     input  logic [   NumJobs-1:0]              done_i,
     output logic [NumTenants-1:0]              ready_o,
     output logic [   NumJobs-1:0]              load_o,
     output logic [   NumJobs-1:0]              valid_o,
     output logic [   NumJobs-1:0]              urgent_o,
-    output logic [   NumJobs-1:0]              on_time_o,
     output logic [   NumJobs-1:0][NumJobs-1:0] beats_o,
     output logic [   NumJobs-1:0]              leave_o,
     output logic [      JobW-1:0]              leave_job_o
@@ -25,17 +23,13 @@ module ud_score_jobs
 
   logic [   NumJobs-1:0]                 valid_q;
   logic [   NumJobs-1:0]                 urgent_q;
-  logic [   NumJobs-1:0]                 on_time_q;
   logic [   NumJobs-1:0][   NumJobs-1:0] older_q;
   logic [   TenantW-1:0]                 last_q;
 
   logic [NumTenants-1:0]                 admit;
   logic [NumTenants-1:0]                 tenant_urgent;
-  logic [NumTenants-1:0]                 tenant_on_time;
   logic [   NumJobs-1:0]                 held_urgent;
-  logic [   NumJobs-1:0]                 held_on_time;
   logic [   NumJobs-1:0]                 read_urgent;
-  logic [   NumJobs-1:0]                 read_on_time;
   logic [NumTenants-1:0]                 after_last;
   logic [NumTenants-1:0][NumTenants-1:0] tie_first;
   logic [NumTenants-1:0]                 first;
@@ -76,32 +70,21 @@ module ud_score_jobs
   end
 
   // ---------------------------------------------------------------------------
-  // Ranking: on-time urgent tenants first, then urgent ones, then the oldest admission
+  // Ranking: urgent tenants first, then the oldest admission
 
-  // Rank every job of a tenant as high as the highest of its valid jobs, because the older ones
-  // must leave first
+  // Rank every job of a tenant urgent while any of them holds an urgent request, because the
+  // older ones must leave first
   always_comb begin
     for (int t = 0; t < NumTenants; t++) begin
-      tenant_urgent[t]  = 1'b0;
-      tenant_on_time[t] = 1'b0;
+      tenant_urgent[t] = 1'b0;
       for (int s = 0; s < TenantJobs; s++) begin
         if (valid_q[t*TenantJobs+s] && urgent_q[t*TenantJobs+s]) begin
           tenant_urgent[t] = 1'b1;
         end
-        if (valid_q[t*TenantJobs+s] && urgent_q[t*TenantJobs+s] && on_time_q[t*TenantJobs+s]) begin
-          tenant_on_time[t] = 1'b1;
-        end
       end
       for (int s = 0; s < TenantJobs; s++) begin
-        held_urgent[t*TenantJobs+s]  = tenant_urgent[t];
-        held_on_time[t*TenantJobs+s] = tenant_on_time[t];
-        if (load_o[t*TenantJobs+s]) begin
-          read_urgent[t*TenantJobs+s]  = req_urgent_i[t];
-          read_on_time[t*TenantJobs+s] = req_urgent_i[t] && req_on_time_i[t];
-        end else begin
-          read_urgent[t*TenantJobs+s]  = tenant_urgent[t];
-          read_on_time[t*TenantJobs+s] = tenant_on_time[t];
-        end
+        held_urgent[t*TenantJobs+s] = tenant_urgent[t];
+        read_urgent[t*TenantJobs+s] = load_o[t*TenantJobs+s] ? req_urgent_i[t] : tenant_urgent[t];
       end
     end
   end
@@ -159,19 +142,14 @@ module ud_score_jobs
   end
 
   // Rank the jobs at the leaf reads, with the requests loaded in this cycle, and at the adder
-  // entry, which sees the job flops alone. The on-time bit counts only beside the urgent bit, so
-  // the two give three ranks.
+  // entry, which sees the job flops alone
   always_comb begin
     for (int i = 0; i < NumJobs; i++) begin
       for (int k = 0; k < NumJobs; k++) begin
-        beats_o[i][k] = (read_on_time[i] && !read_on_time[k])
-            || ((read_on_time[i] == read_on_time[k]) && read_urgent[i] && !read_urgent[k])
-            || ((read_on_time[i] == read_on_time[k]) && (read_urgent[i] == read_urgent[k])
-            && older_d[i][k]);
-        beats_held[i][k] = (held_on_time[i] && !held_on_time[k])
-            || ((held_on_time[i] == held_on_time[k]) && held_urgent[i] && !held_urgent[k])
-            || ((held_on_time[i] == held_on_time[k]) && (held_urgent[i] == held_urgent[k])
-            && older_q[i][k]);
+        beats_o[i][k] = (read_urgent[i] && !read_urgent[k])
+            || ((read_urgent[i] == read_urgent[k]) && older_d[i][k]);
+        beats_held[i][k] = (held_urgent[i] && !held_urgent[k])
+            || ((held_urgent[i] == held_urgent[k]) && older_q[i][k]);
       end
     end
   end
@@ -222,19 +200,17 @@ module ud_score_jobs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
+      valid_q  <= '0;
       urgent_q <= '0;
-      on_time_q <= '0;
-      older_q <= '0;
-      last_q <= TenantW'(NumTenants - 1);
+      older_q  <= '0;
+      last_q   <= TenantW'(NumTenants - 1);
     end else begin
       older_q <= older_d;
       for (int t = 0; t < NumTenants; t++) begin
         for (int s = 0; s < TenantJobs; s++) begin
           if (load_o[t*TenantJobs+s]) begin
-            valid_q[t*TenantJobs+s]   <= 1'b1;
-            urgent_q[t*TenantJobs+s]  <= req_urgent_i[t];
-            on_time_q[t*TenantJobs+s] <= req_on_time_i[t];
+            valid_q[t*TenantJobs+s]  <= 1'b1;
+            urgent_q[t*TenantJobs+s] <= req_urgent_i[t];
           end else if (leave_o[t*TenantJobs+s]) begin
             valid_q[t*TenantJobs+s] <= 1'b0;
           end
@@ -246,9 +222,8 @@ module ud_score_jobs
     end
   end
 
-  assign valid_o   = valid_q;
-  assign urgent_o  = urgent_q;
-  assign on_time_o = on_time_q;
+  assign valid_o  = valid_q;
+  assign urgent_o = urgent_q;
 
   // Lowest set bit of a tenant set
   function automatic logic [NumTenants-1:0] lowest_one(logic [NumTenants-1:0] set);

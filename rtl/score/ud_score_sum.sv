@@ -10,7 +10,6 @@ module ud_score_sum
     input  logic                                                  rst_ni,
     input  logic                                                  valid_i,
     input  logic                                                  urgent_i,
-    input  logic                                                  on_time_i,
     input  logic                                                  fault_i,
     input  ud_tag_t                                               tag_i,
     input  logic      [     NoutW-1:0]                            nout_i,
@@ -31,7 +30,6 @@ module ud_score_sum
 
   logic                                half_valid_q;
   logic                                half_urgent_q;
-  logic                                half_on_time_q;
   logic                                half_fault_q;
   ud_tag_t                             half_tag_q;
   logic    [     NoutW-1:0]            half_nout_q;
@@ -75,7 +73,6 @@ module ud_score_sum
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
       half_urgent_q       <= urgent_i;
-      half_on_time_q      <= on_time_i;
       half_fault_q        <= fault_i;
       half_tag_q          <= tag_i;
       half_tag_q.void_msg <= tag_i.void_msg || void_hit;
@@ -111,7 +108,6 @@ module ud_score_sum
     sums_d = '0;
     sums_d.valid = 1'b1;
     sums_d.urgent = half_urgent_q;
-    sums_d.on_time = half_on_time_q;
     sums_d.fault = half_fault_q;
     sums_d.tag = half_tag_q;
     sums_d.tag.void_msg = half_tag_q.void_msg || (!half_tag_q.token && frame_i.valid
