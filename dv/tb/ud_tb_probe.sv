@@ -10,7 +10,7 @@ module ud_tb_probe
     input logic          [  NumBanks-1:0] host_claim,
     input logic          [NumTenants-1:0] queued,
     input logic          [NumTenants-1:0] backlogged,
-    input ud_exit_req_t                   exit_req     [NumBanks][NumSubBanks],
+    input ud_exit_req_t                   exit_req     [NumBanks][NumSubBanks][LeafReads],
     input ud_score_req_t                  score_req    [NumTenants],
     input logic          [NumTenants-1:0] score_ready,
     input ud_sums_t                       sums,
@@ -44,9 +44,11 @@ module ud_tb_probe
         sample.grant_prefix[b] = grant[b].prefix;
         sample.grant_tenant[b] = grant[b].tenant;
         for (int h = 0; h < NumSubBanks; h++) begin
-          sample.exit_valid[b][h] = exit_req[b][h].valid;
-          sample.exit_slot[b][h]  = exit_req[b][h].slot;
-          sample.exit_ctx[b][h]   = exit_req[b][h].ctx;
+          for (int r = 0; r < LeafReads; r++) begin
+            sample.exit_valid[b][h][r] = exit_req[b][h][r].valid;
+            sample.exit_slot[b][h][r]  = exit_req[b][h][r].slot;
+            sample.exit_ctx[b][h][r]   = exit_req[b][h][r].ctx;
+          end
         end
       end
       sample.host_claim    = host_claim;

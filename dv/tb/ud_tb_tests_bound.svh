@@ -236,7 +236,7 @@
               ud_tb_probe_pkg::samples[k].row_wr_ready &&
               ud_tb_probe_pkg::samples[k].row_wr_bank == ud_pkg::BankW'(bank);
         end else begin
-          used = ud_tb_probe_pkg::samples[k].exit_valid[bank][sub];
+          used = ud_tb_probe_pkg::samples[k].exit_valid[bank][sub] != '0;
           wrote = ud_tb_probe_pkg::samples[k].leaf_wr_valid &&
               ud_tb_probe_pkg::samples[k].leaf_wr_ready &&
               ud_tb_probe_pkg::samples[k].leaf_wr_bank == ud_pkg::BankW'(bank) &&
@@ -302,7 +302,7 @@
       ud_tb_probe_pkg::ud_probe_t s = ud_tb_probe_pkg::samples[i];
       if (s.cycle < from || s.cycle > to) continue;
       total++;
-      if (kind == 0 ? !s.grant_valid[bank] : !s.exit_valid[bank][sub]) idle++;
+      if (kind == 0 ? !s.grant_valid[bank] : s.exit_valid[bank][sub] == '0) idle++;
     end
     env.log.info($sformatf(
                  "run %0d: %s unused in %0d of %0d cycles of the traffic, frame gaps included",
@@ -544,14 +544,16 @@
 
       // Count leaf reads, taking the tenant from the tree slot
       for (int b = 0; b < NumBanks; b++) begin
-        for (int h = 0; h < 2; h++) begin
+        for (int hr = 0; hr < 2 * ud_pkg::LeafReads; hr++) begin
+          int h = hr / ud_pkg::LeafReads;
+          int r = hr % ud_pkg::LeafReads;
           int tenant;
-          if (!s.exit_valid[b][h]) continue;
-          tenant = slot_owner[s.exit_slot[b][h]];
+          if (!s.exit_valid[b][h][r]) continue;
+          tenant = slot_owner[s.exit_slot[b][h][r]];
           if (b == 0 && tenant != a) other_reads++;
           foreach (open[k]) begin
             int j = open[k];
-            if (job_tenant[j] == tenant && job_ctx[j] == s.exit_ctx[b][h] &&
+            if (job_tenant[j] == tenant && job_ctx[j] == s.exit_ctx[b][h][r] &&
                 pending[16*j+2*b+h] > 0) begin
               pending[16*j+2*b+h]--;
               job_left[j]--;
@@ -601,8 +603,8 @@
         for (longint unsigned c = job_admit[j] + 1; c <= sub_last[16*j+key]; c++) begin
           int k = sample_at(c);
           a_leaf[16*longint'(c)+key] = 1'b1;
-          if (k >= 0 && ud_tb_probe_pkg::samples[k].exit_valid[key/2][key%2] &&
-              slot_owner[ud_tb_probe_pkg::samples[k].exit_slot[key/2][key%2]] != a)
+          if (k >= 0 && ud_tb_probe_pkg::samples[k].exit_valid[key/2][key%2][0] &&
+              slot_owner[ud_tb_probe_pkg::samples[k].exit_slot[key/2][key%2][0]] != a)
             leaf_lost++;
         end
       end

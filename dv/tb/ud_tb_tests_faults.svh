@@ -55,9 +55,10 @@
     int bank = LeafPairPart[tenant][6];
     foreach (ud_tb_probe_pkg::samples[i]) begin
       ud_tb_probe_pkg::ud_probe_t s = ud_tb_probe_pkg::samples[i];
-      if (s.exit_valid[bank][index] &&
-          int'(s.exit_slot[bank][index]) == leaf_pair_slot(tenant, index))
-        return longint'(s.cycle);
+      for (int r = 0; r < ud_pkg::LeafReads; r++)
+        if (s.exit_valid[bank][index][r] &&
+            int'(s.exit_slot[bank][index][r]) == leaf_pair_slot(tenant, index))
+          return longint'(s.cycle);
     end
     return -1;
   endfunction

@@ -114,10 +114,11 @@
 
       // Count leaf reads, taking the tenant from the tree slot
       for (int b = 0; b < NumBanks; b++)
-      for (int h = 0; h < ud_pkg::NumSubBanks; h++) begin
+      for (int h = 0; h < ud_pkg::NumSubBanks; h++)
+      for (int r = 0; r < ud_pkg::LeafReads; r++) begin
         int key;
-        if (!s.exit_valid[b][h]) continue;
-        key = ud_pkg::NumContexts * slot_owner[s.exit_slot[b][h]] + int'(s.exit_ctx[b][h]);
+        if (!s.exit_valid[b][h][r]) continue;
+        key = ud_pkg::NumContexts * slot_owner[s.exit_slot[b][h][r]] + int'(s.exit_ctx[b][h][r]);
         if (!open.exists(key)) continue;
         jobs[open[key]].reads++;
         jobs[open[key]].last_read = s.cycle;
