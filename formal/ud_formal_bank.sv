@@ -20,7 +20,7 @@ module ud_formal_bank
   logic                                    grant;
   logic      [   TenantW-1:0]              grant_tenant;
   logic                                    grant_prefix;
-  logic      [NumTenants-1:0]              slot_owner;
+  logic      [    WheelW-1:0]              wheel_pos;
   logic      [NumTenants-1:0]              has_slot;
 
   // Wheel seen from the ports
@@ -54,7 +54,7 @@ module ud_formal_bank
       .grant_o       (grant),
       .grant_tenant_o(grant_tenant),
       .grant_prefix_o(grant_prefix),
-      .slot_owner_o  (slot_owner),
+      .wheel_pos_o   (wheel_pos),
       .has_slot_o    (has_slot)
   );
 
@@ -115,8 +115,8 @@ module ud_formal_bank
       p_own_slot :
       assert (!grant || backlogged[grant_tenant] || (slot.valid && owner == grant_tenant));
 
-      // The owner of the slot the wheel stands at, for the scheduler's own-slot cycles
-      p_slot_owner : assert (slot_owner == (slot.valid ? NumTenants'(1) << owner : '0));
+      // The slot the wheel stands at, for the scheduler's aligned cycles
+      p_position : assert (wheel_pos == position_q);
 
       // A claimed cycle grants nothing and leaves every deficit as it was
       p_hold : assert (!hold_i || !grant);

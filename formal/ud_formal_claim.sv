@@ -22,6 +22,7 @@ module ud_formal_claim
 
   localparam int unsigned TallyW = 10;
   localparam int unsigned ClaimAfter = 255;
+  localparam int unsigned WheelW = $clog2(WheelSlots);
 
   logic                        rst_n;
   logic                        started_q = 1'b0;
@@ -30,7 +31,7 @@ module ud_formal_claim
   logic                        grant;
   logic       [   TenantW-1:0] grant_tenant;
   logic                        grant_prefix;
-  logic       [NumTenants-1:0] slot_owner;
+  logic       [    WheelW-1:0] wheel_pos;
   logic       [NumTenants-1:0] has_slot;
   ud_grant_t                   grant_q;
 
@@ -67,7 +68,7 @@ module ud_formal_claim
       .grant_o       (grant),
       .grant_tenant_o(grant_tenant),
       .grant_prefix_o(grant_prefix),
-      .slot_owner_o  (slot_owner),
+      .wheel_pos_o   (wheel_pos),
       .has_slot_o    (has_slot)
   );
 

@@ -2,7 +2,9 @@
 
 module ud_sched_bank_sva
   import ud_pkg::*;
-(
+#(
+    localparam int unsigned WheelW = $clog2(WheelSlots)
+) (
     input logic                            clk_i,
     input logic                            rst_ni,
     input ud_wheel_bank_t                  wheel_i,
@@ -14,11 +16,9 @@ module ud_sched_bank_sva
     input logic                            grant_o,
     input logic           [   TenantW-1:0] grant_tenant_o,
     input logic                            grant_prefix_o,
-    input logic           [NumTenants-1:0] slot_owner_o,
+    input logic           [    WheelW-1:0] wheel_pos_o,
     input logic           [NumTenants-1:0] has_slot_o
 );
-
-  localparam int unsigned WheelW = $clog2(WheelSlots);
 
   logic      [    WheelW-1:0] position_q;
   logic      [NumTenants-1:0] owned_q;
@@ -82,10 +82,9 @@ module ud_sched_bank_sva
         "ud_sched_bank_sva: tenant %0d inside its share granted outside its slots", grant_tenant_o
     );
 
-  a_slot_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_owner_o == (slot.valid ? NumTenants'(1) << slot.tenant : '0))
-  else $error("ud_sched_bank_sva: owner %b reported for slot %0d", slot_owner_o, position_q);
+  a_position :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wheel_pos_o == position_q)
+  else $error("ud_sched_bank_sva: position %0d reported for slot %0d", wheel_pos_o, position_q);
 
   a_claim_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !grant_o)
@@ -110,6 +109,6 @@ bind ud_sched_bank ud_sched_bank_sva u_sched_bank_sva (
     .grant_o       (grant_o),
     .grant_tenant_o(grant_tenant_o),
     .grant_prefix_o(grant_prefix_o),
-    .slot_owner_o  (slot_owner_o),
+    .wheel_pos_o   (wheel_pos_o),
     .has_slot_o    (has_slot_o)
 );

@@ -40,6 +40,7 @@ module ud_sched
 
   localparam int unsigned RowEvtW = $bits(evt_o[0].row);
   localparam int unsigned CompareEvtW = $bits(evt_o[0].compares);
+  localparam int unsigned WheelW = $clog2(WheelSlots);
 
   // A grant decided in cycle n is registered in n+1, compared in n+2 and merged in n+3, so its
   // context can be offered to scoring from n+4
@@ -78,9 +79,9 @@ module ud_sched
   logic [NumTenants-1:0][1:0] fit;
   logic [NumTenants-1:0] urgent;
   logic [NumTenants-1:0] offer;
-  // Every bank's wheel stands at the same slot, so bank 0's owner serves all of them
+  // Every bank's wheel stands at the same slot, so bank 0's position serves all of them
   // verilator lint_off UNUSEDSIGNAL
-  logic [NumBanks-1:0][NumTenants-1:0] slot_owner;
+  logic [NumBanks-1:0][WheelW-1:0] wheel_pos;
   // verilator lint_on UNUSEDSIGNAL
   logic wheel_hold;
   logic [NumTenants-1:0][NumBanks-1:0] granted;
@@ -234,7 +235,7 @@ module ud_sched
         .grant_o       (bank_grant[b]),
         .grant_tenant_o(bank_tenant[b]),
         .grant_prefix_o(bank_prefix[b]),
-        .slot_owner_o  (slot_owner[b]),
+        .wheel_pos_o   (wheel_pos[b]),
         .has_slot_o    (bank_has_slot[b])
     );
 
@@ -343,8 +344,10 @@ module ud_sched
       .fit_o  (fit)
   );
 
-  // Offer every tenant's oldest finished context to scoring, an urgent one only in the tenant's
-  // own-slot cycles
+  // Offer every tenant's oldest finished context to scoring, an urgent one only in cycles aligned
+  // for its tenant. An urgent tenant owns the same slots in every bank, so bank 0's wheel serves.
+  // A free slot is aligned for the owner of the nearest owned slot before it, so a record whose
+  // last row went there is not held for its tenant's next own slot.
   for (genvar t = 0; t < NumTenants; t++) begin : g_tag
     assign score_token[t] = score_tag[t].token;
     assign score_slot[t]  = score_tag[t].slot;
@@ -356,7 +359,8 @@ module ud_sched
   ) u_urgency (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .slot_owner_i    (slot_owner[0]),
+      .wheel_i         (wheel_i[0]),
+      .wheel_pos_i     (wheel_pos[0]),
       .reserved_i      (reserved),
       .fit_i           (fit),
       .queued_i        (queued),
@@ -516,50 +520,61 @@ module ud_sched
     else $error("ud_sched: wheel of bank %0d out of step with bank 0", b);
   end
 
-  // Follow each pass's own-slot flag from the grant decision to its merge
-  logic [NumBanks-1:0] own_grant;
-  logic [NumBanks-1:0] own_issue_q;
-  logic [NumBanks-1:0] own_compare_q;
-  logic [NumBanks-1:0] own_merge_q;
+  // Follow each pass's aligned-slot flag from the grant decision to its merge
+  logic [NumTenants-1:0] decided_owner;
+  logic [NumBanks-1:0] aligned_grant;
+  logic [NumBanks-1:0] aligned_issue_q;
+  logic [NumBanks-1:0] aligned_compare_q;
+  logic [NumBanks-1:0] aligned_merge_q;
   logic [NumTenants-1:0][NumContexts-1:0] finish_q;
-  logic [NumTenants-1:0][NumContexts-1:0] finish_own_q;
+  logic [NumTenants-1:0][NumContexts-1:0] finish_aligned_q;
   logic [2:0] wheel_steady_q;
-  ud_wheel_t [OfferDelay-1:0] decided_slot_q;
+  logic [OfferDelay-1:0][NumTenants-1:0] decided_owner_q;
   ud_wheel_bank_t wheel_q[NumBanks];
 
+  // Walk back from bank 0's slot to the first owned one, on the wheel of the cycle before
+  always_comb begin
+    decided_owner = '0;
+    for (int k = WheelSlots - 1; k >= 0; k--) begin
+      if (wheel_q[0][WheelW'(g_bank[0].u_bank.wheel_pos_q-WheelW'(k))].valid) begin
+        decided_owner = NumTenants'(1)
+            << wheel_q[0][WheelW'(g_bank[0].u_bank.wheel_pos_q-WheelW'(k))].tenant;
+      end
+    end
+  end
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_check_own
-    assign own_grant[b] = bank_grant[b] && wheel_i[b][g_bank[b].u_bank.wheel_pos_q].valid
-        && (wheel_i[b][g_bank[b].u_bank.wheel_pos_q].tenant == bank_tenant[b]);
+    assign aligned_grant[b] = bank_grant[b] && decided_owner[bank_tenant[b]];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      own_issue_q    <= '0;
-      own_compare_q  <= '0;
-      own_merge_q    <= '0;
-      finish_q       <= '0;
-      finish_own_q   <= '0;
-      wheel_steady_q <= '0;
-      decided_slot_q <= '0;
+      aligned_issue_q   <= '0;
+      aligned_compare_q <= '0;
+      aligned_merge_q   <= '0;
+      finish_q          <= '0;
+      finish_aligned_q  <= '0;
+      wheel_steady_q    <= '0;
+      decided_owner_q   <= '0;
       for (int b = 0; b < NumBanks; b++) begin
         wheel_q[b] <= '0;
       end
     end else begin
-      own_issue_q    <= own_grant;
-      decided_slot_q <= {decided_slot_q[OfferDelay-2:0], wheel_i[0][g_bank[0].u_bank.wheel_pos_q]};
-      wheel_q        <= wheel_i;
-      own_compare_q  <= own_issue_q;
-      own_merge_q    <= own_compare_q;
+      aligned_issue_q   <= aligned_grant;
+      decided_owner_q   <= {decided_owner_q[OfferDelay-2:0], decided_owner};
+      wheel_q           <= wheel_i;
+      aligned_compare_q <= aligned_issue_q;
+      aligned_merge_q   <= aligned_compare_q;
 
-      // Mark the contexts with a counted merge, and those whose counted merges all went in own
-      // slots
-      finish_q       <= '0;
-      finish_own_q   <= '1;
+      // Mark the contexts with a counted merge, and those whose counted merges all went in
+      // aligned slots
+      finish_q          <= '0;
+      finish_aligned_q  <= '1;
       for (int b = 0; b < NumBanks; b++) begin
         if (merge_i[b].valid && merge_counts[b]) begin
           finish_q[merge_i[b].tenant][merge_i[b].ctx] <= 1'b1;
-          if (!own_merge_q[b]) begin
-            finish_own_q[merge_i[b].tenant][merge_i[b].ctx] <= 1'b0;
+          if (!aligned_merge_q[b]) begin
+            finish_aligned_q[merge_i[b].tenant][merge_i[b].ctx] <= 1'b0;
           end
         end
       end
@@ -584,23 +599,23 @@ module ud_sched
   endfunction
 
   for (genvar t = 0; t < NumTenants; t++) begin : g_check_urgent
-    // Take the slot from bank 0's wheel and position in the decision cycle
     a_urgent_slot :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        score_req_o[t].valid && score_req_o[t].urgent
-        |-> decided_slot_q[OfferDelay-1].valid
-        && (decided_slot_q[OfferDelay-1].tenant == TenantW'(t)))
-    else $error("ud_sched: urgent request of tenant %0d outside its own-slot cycles", t);
+        score_req_o[t].valid && score_req_o[t].urgent |-> decided_owner_q[OfferDelay-1][t])
+    else $error("ud_sched: urgent request of tenant %0d outside its aligned cycles", t);
 
-    // A record whose last counted passes went in own slots is offered as soon as it is ready.
-    // Fit lags the wheels by two cycles, so the check waits for steady wheels.
-    a_own_finish_offered :
+    // A record whose last counted passes went in slots aligned for its tenant, owned or free, is
+    // offered as soon as it is ready. Fit lags the wheels by two cycles, so the check waits for
+    // steady wheels.
+    a_aligned_finish_offered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         score_valid[t] && urgent[t] && finish_q[t][score_tag[t].ctx]
-        && finish_own_q[t][score_tag[t].ctx] && (wheel_steady_q == '1) |-> score_req_o[t].valid)
+        && finish_aligned_q[t][score_tag[t].ctx] && (wheel_steady_q == '1) |-> score_req_o[t].valid)
     else
       $error(
-          "ud_sched: tenant %0d context %0d finished in its own slots and held", t, score_tag[t].ctx
+          "ud_sched: tenant %0d context %0d finished in its aligned slots and held",
+          t,
+          score_tag[t].ctx
       );
   end
 

@@ -2,7 +2,9 @@
 
 module ud_sched_bank
   import ud_pkg::*;
-(
+#(
+    localparam int unsigned WheelW = $clog2(WheelSlots)
+) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
     input  ud_wheel_bank_t                               wheel_i,
@@ -15,11 +17,9 @@ module ud_sched_bank
     output logic                                         grant_o,
     output logic           [   TenantW-1:0]              grant_tenant_o,
     output logic                                         grant_prefix_o,
-    output logic           [NumTenants-1:0]              slot_owner_o,
+    output logic           [    WheelW-1:0]              wheel_pos_o,
     output logic           [NumTenants-1:0]              has_slot_o
 );
-
-  localparam int unsigned WheelW = $clog2(WheelSlots);
 
   typedef enum logic [2:0] {
     GrantNone,
@@ -130,7 +130,7 @@ module ud_sched_bank
 
   assign grant_o = kind != GrantNone;
   assign grant_prefix_o = kind == GrantPrefix;
-  assign slot_owner_o = owner;
+  assign wheel_pos_o = wheel_pos_q;
   assign has_slot_o = has_slot_q;
 
   // Advance the wheel and track which tenants own slots. Every bank's wheel stands still in a
