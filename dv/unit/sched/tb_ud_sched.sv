@@ -90,6 +90,7 @@ module tb_ud_sched;
   ud_grant_t grant_d1[NumBanks];
   ud_grant_t grant_d2[NumBanks];
   bit own_d1[NumBanks];
+  bit free_d1[NumBanks];
   logic [NumBanks-1:0] claim_d1;
   logic [NumBanks-1:0] claim_d2;
   logic [NumTenants-1:0] backlogged_d1;
@@ -150,6 +151,7 @@ module tb_ud_sched;
   int deficit_grants;
   int timed_offers;
   int own_offers;
+  int free_offers;
   int deficit_offers;
   int held_offers;
   int held_cycles;
@@ -407,6 +409,7 @@ module tb_ud_sched;
     deficit_grants = 0;
     timed_offers = 0;
     own_offers = 0;
+    free_offers = 0;
     deficit_offers = 0;
     held_offers = 0;
     held_cycles = 0;
@@ -417,7 +420,8 @@ module tb_ud_sched;
     make_fields();
 
     // Build the wheels ahead of the models, which can be shaped to them. With a stride, tenant t
-    // owns the slots i with i mod stride = t and the other slots are free.
+    // owns the slots i with i mod stride = t and the other slots are free. An idle owner, the last
+    // tenant, takes the middle slot of every stride.
     for (int b = 0; b < NumBanks; b++) begin
       for (int i = 0; i < WheelSlots; i++) begin
         wheel[b][i].valid  = tc.wheel;
@@ -425,6 +429,10 @@ module tb_ud_sched;
         if (tc.slot_stride != 0) begin
           wheel[b][i].valid  = tc.wheel && (i % tc.slot_stride < tc.tenants);
           wheel[b][i].tenant = TenantW'(i % tc.slot_stride);
+          if (tc.idle_owner && i % tc.slot_stride == tc.slot_stride / 2) begin
+            wheel[b][i].valid  = tc.wheel;
+            wheel[b][i].tenant = TenantW'(NumTenants - 1);
+          end
         end
 
         // Swap the slots of tenants 2 and 3 in every odd bank, which leaves their counts alone
@@ -489,6 +497,7 @@ module tb_ud_sched;
       grant_d1[b] = '0;
       grant_d2[b] = '0;
       own_d1[b] = 1'b0;
+      free_d1[b] = 1'b0;
       bank_grants[b] = 0;
       bank_idle[b] = 0;
       bank_switches[b] = 0;
@@ -669,7 +678,7 @@ module tb_ud_sched;
   endtask
 
   // Check the operand vector read by last cycle's grants
-  function automatic void check_grant(int b, ud_grant_t g, bit own);
+  function automatic void check_grant(int b, ud_grant_t g, bit own, bit free);
     int t;
     int k;
     ud_fvec_t v;
@@ -764,8 +773,10 @@ module tb_ud_sched;
             m.start_cycle
             ));
     end
-    // Keep whether every row of the message's last grant cycle went in an own slot
+    // Keep whether every row of the message's last grant cycle went in an own slot, or in a free
+    // slot aligned for the tenant
     m.last_own[t]   = (m.last_grant[t] == cycle - 1) ? m.last_own[t] && own : own;
+    m.last_free[t]  = (m.last_grant[t] == cycle - 1) ? m.last_free[t] && free : free;
     m.last_grant[t] = cycle - 1;
     rows_expected[t]++;
     compares_expected[t] += longint'(row_lanes[b][g.row]);
@@ -821,8 +832,8 @@ module tb_ud_sched;
   // Check a scoring offer, urgent only while the tenant owns wheel slots, its queue is empty, the
   // offer's model fits the tenant's slots, the tenant owns the same slots in every bank, it is not
   // a token and every earlier record of the tenant admitted without urgency has been released.
-  // An urgent offer comes only in a cycle in which a grant decided in the tenant's own slot
-  // would finish.
+  // An urgent offer comes only in a cycle in which a grant decided in a slot aligned for the
+  // tenant would finish.
   function automatic void check_offer(int t);
     int s;
     bit slots;
@@ -845,7 +856,7 @@ module tb_ud_sched;
     if (score_ready[t]) urgent_admits += int'(score_req[t].urgent);
     if (score_req[t].urgent) begin
       check(aligned(t, cycle), $sformatf(
-            "tenant %0d seq %0d: urgent offer outside the tenant's own-slot cycles",
+            "tenant %0d seq %0d: urgent offer outside the tenant's aligned cycles",
             t,
             score_req[t].tag.seq
             ));
@@ -894,10 +905,10 @@ module tb_ud_sched;
 
   // Check the cycle of a record's first offer. The record is ready once its last row has merged
   // and the record ahead of it has been admitted. A request that is not urgent goes at once, and
-  // an urgent one waits for the first own-slot cycle of its tenant, so a record whose last rows
-  // went in its own slots goes at once too. A request that loses its urgency while it waits goes
-  // at once. Records of the faulted tenant and those that may have waited for output credit are
-  // left out.
+  // an urgent one waits for the first cycle aligned for its tenant, so a record whose last rows
+  // went in its own slots, or in free slots behind them, goes at once too. A request that loses
+  // its urgency while it waits goes at once. Records of the faulted tenant and those that may have
+  // waited for output credit are left out.
   function automatic void check_offer_time(int t);
     msg_c   m;
     longint due;
@@ -915,7 +926,7 @@ module tb_ud_sched;
     while (first < cycle && !aligned(t, first)) first++;
     if (score_req[t].urgent) begin
       check(cycle == first && aligned(t, first), $sformatf(
-            "tenant %0d seq %0d: urgent offer %0d cycles after ready, first own-slot cycle %0d",
+            "tenant %0d seq %0d: urgent offer %0d cycles after ready, first aligned cycle %0d",
             t,
             m.seq,
             cycle - due,
@@ -929,6 +940,16 @@ module tb_ud_sched;
               t,
               m.seq,
               cycle - due
+              ));
+      end
+      if (m.last_free[t] && due == m.last_grant[t] + 3) begin
+        free_offers++;
+        check(cycle == due, $sformatf(
+              "tenant %0d seq %0d: last rows in a free slot behind its own and offered %0d %s",
+              t,
+              m.seq,
+              cycle - due,
+              "cycles late"
               ));
       end
       if (cycle > due) begin
@@ -1068,16 +1089,18 @@ module tb_ud_sched;
     int urgent_now;
     logic [NumContexts-1:0] plain_admits[NumTenants];
     bit own[NumBanks];
+    bit free[NumBanks];
     slot_seen[int'(cycle%longint'(SlotHistory))] = int'(wheel_moves % longint'(WheelSlots));
     for (int t = 0; t < NumTenants; t++) begin
       if (inflight[t] >= int'(OutDepth) - 1) credit_short[t] = cycle;
     end
     for (int b = 0; b < NumBanks; b++) begin
-      if (grant_d1[b].valid) check_grant(b, grant_d1[b], own_d1[b]);
+      if (grant_d1[b].valid) check_grant(b, grant_d1[b], own_d1[b], free_d1[b]);
 
       // Classify the grant by the slot of its decision. An own-slot grant is exactly one to the
       // slot's owner, because the owner takes its slot whenever it has a row ready.
-      own[b] = wheel[b][slot_d1].valid && wheel[b][slot_d1].tenant == grant[b].tenant;
+      own[b]  = wheel[b][slot_d1].valid && wheel[b][slot_d1].tenant == grant[b].tenant;
+      free[b] = !wheel[0][slot_d1].valid && lead_owner(slot_d1) == int'(grant[b].tenant);
       if (grant[b].valid && !own[b] && owns_slot(int'(grant[b].tenant))) deficit_grants++;
       // Check that a claim takes the whole cycle and moves the slots behind it
       check(!(grant[b].valid && claim_d1[b]), $sformatf("bank %0d granted in a claimed cycle", b));
@@ -1164,6 +1187,7 @@ module tb_ud_sched;
       grant_d2[b] = grant_d1[b];
       grant_d1[b] = grant[b];
       own_d1[b]   = own[b];
+      free_d1[b]  = free[b];
       claim_d2[b] = claim_d1[b];
       claim_d1[b] = host_claim[b];
     end
@@ -1323,8 +1347,9 @@ module tb_ud_sched;
     end
     $display("  %0d first offers timed: %0d urgent after own-slot rows, %0d after %s",
              timed_offers, own_offers, deficit_offers,
-             $sformatf("others, %0d held %0d cycles in all, %0d offered plain after a hold",
-                       held_offers, held_cycles, dropped_urgency));
+             $sformatf("others (%0d in free slots behind own ones), %0d held %0d cycles in all, %s",
+                       free_offers, held_offers, held_cycles,
+                       $sformatf("%0d offered plain after a hold", dropped_urgency)));
     urgent_total += urgent_offers;
     refused_total += refused_offers;
     refused_tokens_total += refused_tokens;
@@ -1343,7 +1368,10 @@ module tb_ud_sched;
     if (tc.deficit_rows) begin
       check(deficit_grants > 0, "no slot owner granted outside its slots");
       check(deficit_offers > 0, "no urgent offer after a row outside own slots");
-      check(held_offers > 0, "no urgent offer held for an own-slot cycle");
+      check(held_offers > 0, "no urgent offer held for an aligned cycle");
+    end
+    if (tc.idle_owner) begin
+      check(free_offers > 0, "no urgent offer after rows in a free slot behind an own slot");
     end
     if (tc.own_rows) begin
       check(own_offers > 0, "no urgent offer after own-slot rows");
@@ -1429,6 +1457,7 @@ module tb_ud_sched;
     c.skew_wheel = 1'b0;
     c.deficit_rows = 1'b0;
     c.own_rows = 1'b0;
+    c.idle_owner = 1'b0;
     c.abort_at = 0;
     return c;
   endfunction
@@ -1709,7 +1738,9 @@ module tb_ud_sched;
 
     // A slot owner with a fitting model and one row a bank gets two one-beat messages back to
     // back, so it is backlogged and some rows go in slots it does not own. Their records still
-    // reach scoring urgent, in the owner's own-slot cycles only.
+    // reach scoring urgent, in the owner's aligned cycles only. An idle tenant owns the middle
+    // slot of every eight, so rows granted in the free slots behind it wait for the owner's next
+    // slot, and rows granted in the free slots behind the owner's slot are offered at once.
     c = base_cfg("owner_backlogged", 127);
     c.tenants = 1;
     c.frames = 60;
@@ -1733,6 +1764,7 @@ module tb_ud_sched;
     c.slot_stride = 8;
     c.fit = 1'b1;
     c.deficit_rows = 1'b1;
+    c.idle_owner = 1'b1;
     list.push_back(c);
 
     // The same owner with one message at a time, so every row goes in its own slots and every
@@ -1939,8 +1971,8 @@ module tb_ud_sched;
     return 1'b1;
   endfunction
 
-  // A cycle is aligned for a tenant when a grant decided in its slot would finish in it. The
-  // decision came OfferDelay cycles earlier, in bank 0's wheel slot of that cycle.
+  // A cycle is aligned for a tenant when a grant decided in a slot aligned for it would finish in
+  // it. The decision came OfferDelay cycles earlier, in bank 0's wheel slot of that cycle.
   function automatic bit aligned(int t, longint at);
     longint decided;
     int slot;
@@ -1948,7 +1980,18 @@ module tb_ud_sched;
     if (decided < 1 || decided > cycle || cycle - decided >= longint'(SlotHistory)) return 1'b0;
     slot = slot_seen[int'(decided%longint'(SlotHistory))];
     if (slot < 0) return 1'b0;
-    return wheel[0][slot].valid && int'(wheel[0][slot].tenant) == t;
+    return lead_owner(slot) == t;
+  endfunction
+
+  // A slot is aligned for its owner, and a free slot for the owner of the nearest owned slot
+  // before it in bank 0, wrapping. Without an owned slot the result is -1.
+  function automatic int lead_owner(int slot);
+    for (int k = 0; k < WheelSlots; k++) begin
+      int i;
+      i = (slot - k + WheelSlots) % WheelSlots;
+      if (wheel[0][i].valid) return int'(wheel[0][i].tenant);
+    end
+    return -1;
   endfunction
 
   // A tenant inside its share owns a wheel slot in some bank

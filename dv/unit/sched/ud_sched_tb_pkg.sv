@@ -73,6 +73,7 @@ package ud_sched_tb_pkg;
     bit skew_wheel;
     bit deficit_rows;
     bit own_rows;
+    bit idle_owner;
     int abort_at;
   } test_cfg_t;
 
@@ -99,6 +100,7 @@ package ud_sched_tb_pkg;
     bit admitted[NumTenants];
     bit offered[NumTenants];
     bit last_own[NumTenants];
+    bit last_free[NumTenants];
     int next_row[NumTenants][NumBanks];
     longint last_grant[NumTenants];
 
@@ -119,6 +121,7 @@ package ud_sched_tb_pkg;
         admitted[t]   = 1'b0;
         offered[t]    = 1'b0;
         last_own[t]   = 1'b0;
+        last_free[t]  = 1'b0;
         last_grant[t] = -1;
         for (int b = 0; b < NumBanks; b++) next_row[t][b] = 0;
       end
