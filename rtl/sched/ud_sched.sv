@@ -536,9 +536,9 @@ module ud_sched
   always_comb begin
     decided_owner = '0;
     for (int k = WheelSlots - 1; k >= 0; k--) begin
-      if (wheel_q[0][WheelW'(g_bank[0].u_bank.wheel_pos_q-WheelW'(k))].valid) begin
+      if (wheel_q[0][g_bank[0].u_bank.wheel_pos_q-WheelW'(k)].valid) begin
         decided_owner = NumTenants'(1)
-            << wheel_q[0][WheelW'(g_bank[0].u_bank.wheel_pos_q-WheelW'(k))].tenant;
+            << wheel_q[0][g_bank[0].u_bank.wheel_pos_q-WheelW'(k)].tenant;
       end
     end
   end

@@ -122,8 +122,8 @@ module ud_sched_urgency
   always_comb begin
     nearest = '0;
     for (int k = WheelSlots - 1; k >= 0; k--) begin
-      if (wheel_q[WheelW'(wheel_pos_i-WheelW'(k))].valid) begin
-        nearest = NumTenants'(1) << wheel_q[WheelW'(wheel_pos_i-WheelW'(k))].tenant;
+      if (wheel_q[wheel_pos_i-WheelW'(k)].valid) begin
+        nearest = NumTenants'(1) << wheel_q[wheel_pos_i-WheelW'(k)].tenant;
       end
     end
   end
