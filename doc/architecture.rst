@@ -45,7 +45,8 @@ Units
    * - ``ud_leafvec``
      - Leaf vectors per tree and context, exit-leaf finders
    * - ``ud_score``
-     - Two scoring jobs per tenant, leaf fetch from two sub-banks per bank, host
+     - Two scoring jobs per tenant, leaf fetch from two sub-banks per bank
+       with two reads each a cycle, host
        leaf writes and their claims, per-bank partial sums, cross-bank
        adder tree, base scores and saturation
    * - ``ud_decide``
@@ -206,8 +207,9 @@ not take a free cycle while the claim itself is high, so the claimed
 cycle is never left empty.
 
 Leaf RAM writes are claimed in ``ud_score`` two cycles ahead. A claim
-blocks the exit request that the target sub-bank would send, so the leaf
-RAM is idle when the write reaches it. A write first waits for an idle
+blocks both exit requests that the target sub-bank would send, so both
+copies of its leaf RAM are idle when the write reaches them, and the
+write goes into both. A write first waits for an idle
 cycle of its sub-bank. Once the one-in-64 spacing allows it and it has
 lost 254 cycles to reads, it claims the next cycle in which the sub-bank
 would serve a job or the request being admitted, whichever tenant that
@@ -239,28 +241,54 @@ and cleared by ``release_i``). The score unit raises an older job to the
 urgency of a younger job of its tenant, so without that flag a job on an
 oversized model, admitted before a commit, would be raised by the first
 job on the new model. Tokens are never urgent, because the tokens of a
-frame that closes bad are timed by the close and not by wheel slots. ``ud_sched_fit``
-registers, for every bank and tenant, the fewest slots the tenant owns in
-any eight consecutive wheel slots, from pair, quad and eight-slot window
-sums and a tree of minimum compares, and then registers one fit bit per
-tenant and descriptor slot from the descriptor's row counts and tree-slot
-parities. Without the fit bit a tenant with a model larger than its
-share was urgent whenever its queue happened to be empty, and its older
-jobs went ahead of a tenant inside its share at the leaf reads and the
-adder. The score
+frame that closes bad are timed by the close and not by wheel slots.
+``ud_sched_fit`` registers, for every bank and tenant, the fewest slots
+the tenant owns in any eight consecutive wheel slots, from pair, quad
+and eight-slot window sums and a tree of minimum compares, and whether
+the tenant owns the same slots in every bank. It then registers one fit
+bit per tenant and descriptor slot from these and the descriptor's row
+counts and tree-slot parities.
+
+An urgent request is presented only in a cycle aligned with its tenant's
+slots (``ud_sched_urgency``). A registered table gives every slot of bank
+0's wheel an alignment owner, the slot's owner or, for a slot that no
+tenant owns, the owner of the nearest owned slot before it. A four-stage
+delay line carries the alignment owner of the slot that the wheels stand
+at, so that a request is aligned in cycle *n* when the decision of cycle
+*n* - 4 used a slot aligned for its tenant. Four cycles is the path from
+a grant decision through the grant register, the compare and the merge
+to the completion that offers the context. A context whose last row was
+granted in an own slot is therefore offered in the cycle it completes,
+and one whose last row was a deficit grant, or whose completion waited
+for a field of the feature mask to land, waits for the tenant's next
+aligned cycle. A request that is not urgent is presented at once. Each
+cycle is aligned for one tenant at most, so two tenants' urgent requests
+never meet at admission, and because a fitting model needs one cycle of
+each leaf sub-bank, of the adder and of the output, they never meet
+behind it either. A bursting tenant whose rows are granted by deficit
+round robin in other tenants' slot cycles therefore waits for one of its
+own before its urgent message is admitted.
+
+The score
 unit takes the request at the end of a cycle with ``score_ready_o[t]``
 high, and takes any number of tenants' requests in one cycle. The request
 carries the tree set of the context's descriptor slot, looked up per
 tenant from registers, so that no descriptor is indexed on the path to the
 score unit's job registers.
 
-``ud_score`` presents ``exit_req_o[b][h]`` from its registers, only for
+``ud_score`` presents ``exit_req_o[b][h][r]`` from its registers, only for
 trees whose slot parity is *h*, and
-``ud_leafvec`` answers on ``exit_rsp_i[b][h]`` in the next cycle with the
-lowest set bit of that vector. Slot 63 of a leaf vector is never cleared,
+``ud_leafvec`` answers on ``exit_rsp_i[b][h][r]`` in the next cycle with the
+lowest set bit of that vector. Each sub-bank serves the highest ranked
+job that has a tree there, and read 0 takes that job's lowest pending
+tree and read 1 its highest, when that is another tree. Every sub-bank
+keeps two copies of its leaf RAM, one for each read. Slot 63 of a leaf vector is never cleared,
 because no node has it in its left subtree, so a vector is never zero.
 The leaf address is formed and the leaf RAM read in the cycle of the
-answer. Per-bank partial sums register each returned leaf. When a slot's
+answer. Per-bank partial sums register the four leaves a bank can return
+in a cycle, the first leaf of each job and class adding the others of
+that job and class, which are matched one cycle earlier beside the RAM
+read. When a slot's
 last leaf has been summed, its eight partial sums go through a two-stage
 cross-bank adder with the base scores and saturation to ``sums_o``.
 Records of one tenant leave ``ud_score`` in admission order.
@@ -429,29 +457,30 @@ on the last referenced beat, with four trees per bank.
    * - Exit-leaf request and leading-one finder
      - 2
      - 15
-   * - Leaf reads, two trees per sub-bank
-     - 2
-     - 17
+   * - Leaf reads, two trees per sub-bank, one cycle
+     - 1
+     - 16
    * - Per-bank partial sums
      - 1
-     - 18
+     - 17
    * - Cross-bank sum, base scores, saturation
      - 2
-     - 20
+     - 19
    * - Top-two network, margin, fire rule
      - 2
-     - 22
+     - 21
    * - Output register through an empty queue
      - 1
-     - 23
+     - 22
    * - Forced host row claim in the busiest bank, at most one
      - 1
-     - 24
+     - 23
 
-Without a claim the record is presented in cycle 23, one cycle inside the
+Without a claim the record is presented in cycle 22, two cycles inside the
 24-cycle target, as the top-level ``latency`` test of ``make test``
 measures. A row settled by its prefix pass finishes one cycle earlier
-than its full pass would.
+than its full pass would, unless the tenant's message is urgent and that
+cycle is not aligned with the tenant's slots.
 
 A forced row claim stops the wheels of all banks for one cycle, so a
 message whose rows are waiting for a later slot in any bank, or for a

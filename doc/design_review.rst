@@ -883,13 +883,9 @@ sub-banks and the adder entry, without the RTL.
        and are urgent. The round robin at admission can put the watched
        tenant last, six cycles later than alone.
      - Isolation breach
-     - Not fixed. Ranking urgent messages with a row granted outside
-       their slots after those without, and still ahead of the rest,
-       needs a third rank in the score unit and at the output. Removing
-       urgency instead would also remove it from a tenant inside its
-       share during the short backlog that the fit rule allows. Listed
-       as a known issue.
-     - None yet
+     - Fixed by aligning urgent requests with their tenant's slots
+       (R10-1).
+     - ``share_burst_owners`` (top level)
    * - R9-4
      - A job on an oversized model, admitted before a commit to a
        fitting model, is raised to urgent by the next job of its tenant,
@@ -945,8 +941,109 @@ sub-banks and the adder entry, without the RTL.
        consecutive cycles. The sub-bank reads one leaf a cycle, so the
        last tenant's two reads come three cycles later than alone.
      - Isolation breach
-     - Not fixed. The fit rule limits each tenant to two trees per leaf
-       sub-bank but not the trees of several tenants that finish close
-       together, and the sub-bank cannot read faster. Found by reading
-       the design. Listed as a known issue.
-     - None yet
+     - Fixed by a second read of every leaf sub-bank (R10-2).
+     - ``share_leaf_pairs`` (top level)
+
+Review of the aligned urgency and the second leaf read
+------------------------------------------------------
+
+Two top-level tests showed tenants inside their shares delayed behind
+the banks by fitting slot owners that send short bursts, and by other
+tenants inside their shares that keep two trees in one leaf sub-bank.
+The first plan for the fix ranked urgent messages whose every row was
+granted in an own slot above the other urgent ones. It was reviewed from
+the requirements, the interface specification and the plan, with the
+cases worked by hand and with a small model of the leaf sub-banks and
+the adder entry, and replaced by the design below, which was then
+checked against the same cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test
+   * - R10-1
+     - A tenant inside its share with one-beat messages beside seven
+       fitting slot owners that send two messages back to back. Their
+       second message makes them backlogged, their rows are granted by
+       deficit round robin in other tenants' slot cycles, and several
+       finish urgent in one cycle. The watched tenant reaches 25 to 27
+       cycles against 22 alone.
+     - Isolation breach
+     - Fixed. An urgent request is offered only in cycles aligned with
+       its tenant's slots (four cycles after a decision that used a slot
+       aligned for the tenant), so urgent requests of different tenants
+       never meet at admission.
+     - ``share_burst_owners`` (top level, fails without the fix),
+       ``test-sched`` (``owner_backlogged``, ``owner_on_time``),
+       ``a_one_urgent`` and ``a_urgent_aligned`` (assertions)
+   * - R10-2
+     - Four tenants inside their shares with 32 trees each, two in every
+       leaf sub-bank, on consecutive slots. Each needs two cycles of a
+       sub-bank that reads one leaf a cycle, so the last of the four
+       reaches 26 cycles against 23 alone.
+     - Isolation breach, missed latency target
+     - Fixed. Every leaf sub-bank keeps two copies of its RAM and reads
+       two trees of the message it serves in one cycle, so a fitting
+       model needs one cycle of each sub-bank. Host writes go into both
+       copies in a cycle with no read, and the write bound is unchanged.
+     - ``share_leaf_pairs`` (top level, fails without the fix),
+       ``ud_formal_leaf`` (write bound, token passage, adder order)
+   * - R10-3
+     - First plan. Seven fitting tenants whose rows were granted in
+       their own slots finish their messages when a field of the feature
+       mask that no node tests lands, or when a straddling field settled
+       by a prefix pass completes, all in the watched tenant's cycle and
+       all ranked first. The watched tenant can wait seven cycles.
+     - Isolation breach
+     - Fixed by R10-1. A message whose finish waited for a landing waits
+       for its tenant's next aligned cycle.
+     - ``a_one_urgent`` (assertion in every top-level test). No directed
+       test.
+   * - R10-4
+     - First plan. A tenant inside its share that two arrived contexts
+       keep backlogged gets one row by deficit round robin, drops to the
+       second rank and meets four fitting tenants' deficit-finished
+       messages there, 25 cycles against 19 alone.
+     - Isolation breach, missed latency target
+     - Fixed by R10-1. Rank no longer depends on how the rows were
+       granted, only on the cycle of the offer.
+     - ``a_one_urgent`` (assertion in every top-level test).
+       ``share_priority`` has a briefly backlogged tenant inside its
+       share, but not this case.
+   * - R10-5
+     - The fit check did not test that a tenant owns the same slots in
+       every bank. Seven tenants with rotated slots pass it, are urgent,
+       and finish in the same cycle.
+     - Isolation breach
+     - Fixed. Fit requires the tenant's slot set to be equal in every
+       bank.
+     - ``test-sched`` (``wheel_skew``), ``a_same`` (assertion)
+   * - R10-6
+     - Aligning only with owned slots: a tenant owning six slots of every
+       eight whose last row is a deficit grant in a free slot waits two
+       cycles for its next slot, 25 cycles alone and shared.
+     - Missed latency target
+     - Fixed. A slot that no tenant owns is aligned for the owner of the
+       nearest owned slot before it.
+     - ``share_priority`` (top level), ``test-sched``
+   * - R10-7
+     - Two leaf faults of one tenant from the two reads of one sub-bank
+       arrive in one cycle, and the interface did not say which address
+       is latched.
+     - Documentation
+     - Fixed in the interface specification. The lowest bank, then
+       sub-bank, then read 0, which holds the lower tree slot, wins.
+     - None. ``fault_leaf_pair`` has faults of two tenants in one cycle,
+       not two of one tenant.
+   * - R10-8
+     - The fit rule's reason said that up to eight tenants inside their
+       shares could finish together, which contradicts its own last
+       condition.
+     - Documentation
+     - Fixed in the interface specification.
+     - None needed

@@ -645,15 +645,15 @@ fits its reserved share. A model fits when all of these hold:
   every 256 consecutive cycles finds the tenant without a ready row, so
   the cycle that a forced row claim moves is made up before the next
   claim.
-* The tenant owns the same slots in every bank. Its messages then finish
-  their comparisons in cycles of its own slots, in which no other tenant
-  finishes one in its own slots.
+* The tenant owns the same slots in every bank. Its urgent messages then
+  ask for scoring only in cycles aligned with its own slots, in which no
+  other tenant's urgent message asks (see `Other shared stages`_).
 
 The last condition is needed because the output sends one record a
 cycle. When the slots of tenants differ between banks, up to eight
-tenants inside their shares can finish a message in the same cycle, and
-the last of their records waits seven cycles. Host row claims keep the
-condition, because they hold the wheels of all banks together.
+tenants that meet the other conditions can finish a message in the same
+cycle, and the last of their records waits seven cycles. Host row claims
+keep the condition, because they hold the wheels of all banks together.
 
 A model stored in 64 full rows, eight per bank, meets the throughput
 target of 2,048 nodes per 64-byte message. A model set that leaves rows
@@ -747,7 +747,7 @@ scoring:
 
 Urgent messages go first at every one of these stages.
 
-A model fits its tenant's slots when both of these hold:
+A model fits its tenant's slots when all of these hold:
 
 * In every bank, ``rows[b].count`` is no more than the fewest slots that
   the tenant owns in any eight consecutive slots of that bank's wheel,
@@ -755,29 +755,51 @@ A model fits its tenant's slots when both of these hold:
 * In every bank, at most two of the tree slots in ``trees[b]`` are even
   and at most two are odd, so each leaf sub-bank holds at most two of the
   model's trees.
+* The tenant owns the same slots in every bank, so ``WHEEL[b][i]`` names
+  the tenant for the same *i* in every bank *b*.
 
-These are the first two conditions of the fit rule (see `Fitting a
-reserved share`_) for a message that arrives alone. They are evaluated
-from the ``WHEEL`` registers and the descriptor, and a write to either
-counts for admissions from the third cycle after the write on.
+These are the first two and the last condition of the fit rule (see
+`Fitting a reserved share`_) for a message that arrives alone. They are
+evaluated from the ``WHEEL`` registers and the descriptor, and a write to
+either counts for admissions from the third cycle after the write on.
 
 A message asks for scoring once it has finished its comparisons, when it
 is the oldest message of its tenant not yet admitted and an entry of the
-tenant's output queue is reserved for it. Each tenant has two scoring
-jobs of its own, and any number of tenants are admitted in one cycle. A
-message is admitted in the cycle in which it asks unless both of its
-tenant's jobs are busy, so other tenants never delay its admission. A
-job is busy from its admission to the cycle in which its message enters
-the cross-bank adder, and takes a new message from the cycle after that.
+tenant's output queue is reserved for it. An urgent message asks only in
+cycles that are aligned with its tenant's slots. Every slot of the wheel
+is aligned for one tenant: a slot that a tenant owns for that tenant, and
+a slot that no tenant owns for the owner of the nearest owned slot before
+it, where slot 31 comes before slot 0. Cycle *n* is aligned for a tenant
+when the arbiters' decision of cycle *n* - 4 used a slot aligned for that
+tenant (see `Backlog timing`_), which is the first cycle in which a
+message whose last row that decision granted can ask. A message whose
+last row was granted in a slot of its own therefore asks without
+waiting. One whose last row was granted by deficit round robin in a slot
+that another tenant owns, or whose finish waited for a field of its
+feature mask to land, waits for the next aligned cycle, whatever the
+other tenants do. Because every cycle is aligned for one tenant at most,
+urgent messages of different tenants never ask in the same cycle. A
+write to ``WHEEL`` reaches the alignment one cycle after it reaches the
+arbiters.
 
-Each leaf sub-bank reads one leaf a cycle, and the cross-bank adder takes
-one message a cycle. At both, urgent messages go first, and so do the
-older messages of their tenant in scoring, which must leave before them.
-Among equals the earliest admission goes first. Messages admitted in the
-same cycle are ordered by tenant in round robin, from the tenant after
-the one that came first in the last cycle with an admission. A tenant's
-messages enter the adder in admission order. The top-two network takes
-messages in the order the adder sends them.
+Each tenant has two scoring jobs of its own, and any number of tenants
+are admitted in one cycle. A message is admitted in a cycle in which it
+asks unless both of its tenant's jobs are busy, so other tenants never
+delay its admission. An urgent message that finds both jobs busy asks
+again in its tenant's next aligned cycle. A job is busy from its
+admission to the cycle in which its message enters the cross-bank adder,
+and takes a new message from the cycle after that.
+
+Each leaf sub-bank serves one message a cycle and reads up to two of its
+trees in that cycle, so a message whose model fits its slots needs one
+cycle of each sub-bank. The cross-bank adder takes one message a cycle.
+At both, urgent messages go first, and so do the older messages of their
+tenant in scoring, which must leave before them. Among equals the
+earliest admission goes first. Messages admitted in the same cycle are
+ordered by tenant in round robin, from the tenant after the one that came
+first in the last cycle with an admission. A tenant's messages enter the
+adder in admission order. The top-two network takes messages in the
+order the adder sends them.
 
 At the output, a tenant goes first when its next decision is urgent and
 it has no cancels to send, in round robin among such tenants. Its next
@@ -787,16 +809,12 @@ weighted round robin with ``OUT_WEIGHT`` records a round (a weight of 0
 counts as 1).
 
 A message that is not urgent never goes ahead of an urgent one, so a
-tenant with a model larger than its slots or with a queued burst never
-delays a tenant inside its share at these stages. Urgent messages of
-several tenants can meet at these stages when they finish their
-comparisons in the same cycle, or when one of them waited for a job of
-its own tenant, and then the later ones wait. A tenant that owns the
-same slots in every bank and is not backlogged has its rows granted only
-in cycles of its own slots. Another tenant has a row granted in such a
-cycle only while it is backlogged and the owner has no ready row in that
-bank, so its message can finish in the same cycle when it is backlogged
-by two fully arrived contexts.
+tenant with a model larger than its slots, with a queued burst or with
+different slots in different banks never delays a tenant inside its
+share at these stages. Urgent messages are admitted in different cycles,
+and each needs one cycle of each stage, so they meet only when one of
+them waited at a stage for an older message of its own tenant, or behind
+a token that a younger urgent message of its tenant raised.
 
 A tenant's records are also gated by its token bucket when
 ``BUCKET_RATE`` is not 0. The bucket is held full while ``BUCKET_RATE``
@@ -1094,7 +1112,10 @@ Writing 1 to ``FAULT`` bit 31 clears the cause and ``FAULT_ADDR`` too. A
 fault that arrives in the cycle of the clear is latched. When several
 faults of one tenant arrive in one cycle, the one from the lowest source
 wins. The sources rank in this order: the comparator banks 0 to 7,
-then the scheduler (cause 4 of a row's feature mask), then the leaf reads.
+then the scheduler (cause 4 of a row's feature mask), then the leaf reads
+by bank, then by sub-bank. Within a sub-bank the read of the lower tree
+slot wins, because a sub-bank serves one message a cycle and reads its
+lowest pending tree and its highest pending tree together.
 Leaf faults of several tenants in one cycle are passed on one tenant a
 cycle, in turn, so a tenant's leaf fault can reach ``FAULT`` up to seven
 cycles later than a lone one. Row feature-mask faults of several tenants

@@ -83,7 +83,15 @@ final line with its pass and fail counts.
        ``eight_tenants_wheel`` draws models that fit and models refused
        for their rows or their trees. Grants follow one wheel position
        for all banks, and owners served again in a slot held by another
-       bank's claim are counted.
+       bank's claim are counted. Every urgent request must be offered in
+       a cycle aligned with its tenant's slots, at most one a cycle, at
+       once when its last rows went in own slots and otherwise in the
+       first aligned cycle after it is ready, all from the bench's own
+       record of the wheel. ``owner_backlogged`` has a fitting slot owner
+       backlogged by two arrived contexts and served by deficit round
+       robin, ``owner_on_time`` one whose rows all go in its own slots,
+       and ``wheel_skew`` two tenants whose slots differ between banks
+       and are never urgent.
    * - ``test-regs``
      - Unit
      - Register map, access errors, load-port decoding and responses
@@ -425,6 +433,24 @@ final line with its pass and fail counts.
        cycles after its W beat), then all together and each alone again.
        Records identical, latency at most 24 and within two cycles of
        alone in every step (see the design review, R9-2)
+   * - ``share_burst_owners``
+     - Top
+     - Tenant 0 with 16 trees inside its share and one-beat messages at
+       least 30 cycles apart, beside seven fitting slot owners with one
+       row in one to four banks that each get two one-beat messages back
+       to back, 200 rounds with tenant 0's message in the same frame or
+       0 to 11 cycles around the burst, four random model sets: records
+       identical to alone, latency at most 24 and within two cycles of
+       alone (see the design review, R10-1)
+   * - ``share_leaf_pairs``
+     - Top
+     - Four tenants inside their shares on consecutive slots, 120
+       64-byte messages 16 to 39 cycles apart with every field in the
+       last beat, in three model shapes: 32 trees a tenant with two in
+       every leaf sub-bank, 16 trees with both of a bank's trees in one
+       sub-bank, and 16 trees with one in each sub-bank. Each tenant
+       alone and all four together: records identical, latency at most 24
+       and within two cycles of alone (see the design review, R10-2)
    * - ``onnx-check``
      - Model
      - The reference model's class sums against onnxruntime
