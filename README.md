@@ -101,18 +101,18 @@ test that `make test` runs on seed 1.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
-| Latency, 32-tree model, eight rows in one bank waiting on the last beat | 24 cycles | 23 cycles (640 records) | `latency` |
-| Latency, 32-tree model, one-beat messages 8 or 9 cycles apart | 24 cycles | 23 cycles (648 records) | `review_load_window` |
+| Latency, 32-tree model, eight rows in one bank waiting on the last beat | 24 cycles | 22 cycles (640 records) | `latency` |
+| Latency, 32-tree model, one-beat messages 8 or 9 cycles apart | 24 cycles | 22 cycles (648 records) | `review_load_window` |
 | Latency, eight tenants at their share, line rate, a bad frame and two table loads | 24 cycles, records match the model | 22 cycles, 4,562 records matched, no drops | `release_share` |
-| Isolation, alone and beside seven saturating tenants and a table load | alone + 2, records identical | 23 and 24 cycles, 716 records identical | `isolation_seven` |
-| Isolation, alone and beside six saturating tenants, a bursting tenant and a table load | alone + 2, records identical | 23 and 24 cycles, 635 records identical | `isolation_load` |
-| Isolation with the saturating tenants' frames closing bad (648 cancels) | alone + 2, records identical | 23, 23 and 23 cycles | `dr7_isolation_bad_frame` |
+| Isolation, alone and beside seven saturating tenants and a table load | alone + 2, records identical | 22 and 23 cycles, 716 records identical | `isolation_seven` |
+| Isolation, alone and beside six saturating tenants, a bursting tenant and a table load | alone + 2, records identical | 22 and 24 cycles, 635 records identical | `isolation_load` |
+| Isolation with the saturating tenants' frames closing bad (648 cancels) | alone + 2, records identical | 22, 22 and 22 cycles | `dr7_isolation_bad_frame` |
 | Isolation beside forced host row writes under saturation | alone + 2, records identical | 22 and 22 cycles, 280 records identical, row writes answered 258 cycles after their W beat | `host_claim_rows` |
 | Isolation beside forced host leaf writes to a sub-bank read in every cycle | alone + 2, records identical | 22 and 22 cycles, 280 records identical | `host_claim_leaves` |
 | Row writes while every slot owner of the bank uses every cycle with an empty queue | answered within 320 cycles of the W beat, watched tenant alone + 2 | writes answered in 258 to 320 cycles, 512 records identical, 22 cycles against 17 alone (missed, see known issues) | `claim_row_bound` |
 | Leaf writes while tenants inside their shares read the sub-bank in every cycle | answered within 318 cycles of the W beat, watched tenant alone + 2 | writes answered in 258 to 318 cycles, 512 records identical, 19 cycles against 17 alone | `claim_leaf_bound` |
-| Drops in per-tenant order: bad frames, truncations, a fault and queue overflow under gateway stalls up to 1,511 cycles | records and counted drops a prefix of the subscribed messages at every record and counter poll | 0 order violations in 1,853 polls, 1,817 records and 2,647 drops, totals equal `SUBSCRIBED` | `drop_order` |
-| Isolation of a tenant briefly backlogged by two arrived contexts, beside forced row writes at 16 of 16 phases (R4-1) | alone + 2, records identical | 21, 21 and 22 cycles, 768 records identical | `review_claim_isolation` |
+| Drops in per-tenant order: bad frames, truncations, a fault and queue overflow under gateway stalls up to 1,511 cycles | records and counted drops a prefix of the subscribed messages at every record and counter poll | 0 order violations in 1,880 polls, 1,919 records and 2,750 drops, totals equal `SUBSCRIBED` | `drop_order` |
+| Isolation of a tenant briefly backlogged by two arrived contexts, beside forced row writes at 16 of 16 phases (R4-1) | alone + 2, records identical | 20, 20 and 21 cycles, 768 records identical | `review_claim_isolation` |
 | Throughput, one tenant with 64 full rows, back-to-back 64-byte messages | zero drops | zero drops, 600 records | `throughput` |
 | Throughput, eight tenants with 256-node models | zero drops | zero drops, 9,600 records | `throughput_eight` |
 | Throughput, four tenants with 512-node models | zero drops | zero drops, 4,800 records | `throughput_four` |
@@ -124,13 +124,15 @@ test that `make test` runs on seed 1.
 | Throughput, eight 256-node tenants owning four consecutive slots of every bank | zero drops | zero drops, 2,400 records | `throughput_slot_blocks` |
 | Isolation, eight tenants inside their shares with every field in the last beat, each owning a different slot in each bank | 24 cycles, alone + 2, records identical | 22 cycles alone, 29 shared, records identical (missed, see known issues) | `share_case_a` |
 | Isolation, the same eight tenants each owning the same slots in every bank | 24 cycles, alone + 2, records identical | 15 to 22 cycles, equal alone and shared, records identical | `share_case_a_aligned` |
-| Isolation, a 32-tree tenant inside its share beside seven oversized tenants that subscribe to every message, four random model sets | 24 cycles, alone + 2, records identical | 16 cycles alone and shared, records identical, none later than alone | `share_case_b` |
-| Isolation, the same with one-beat messages 8 or 9 cycles apart | 24 cycles, alone + 2, records identical | 22 and 22 cycles, records identical, none later than alone | `share_case_b_beat` |
-| Isolation, a 32-tree tenant inside its share with one-beat messages beside seven oversized slot owners that have caught up on a long frame, six random model sets | 24 cycles, alone + 2, records identical | 22 cycles alone and shared, 900 records identical, none later than alone | `share_oversized_beat` |
+| Isolation, a 32-tree tenant inside its share beside seven oversized tenants that subscribe to every message, four random model sets | 24 cycles, alone + 2, records identical | 15 cycles alone and shared, records identical, none later than alone | `share_case_b` |
+| Isolation, the same with one-beat messages 8 or 9 cycles apart | 24 cycles, alone + 2, records identical | 21 and 21 cycles, records identical, none later than alone | `share_case_b_beat` |
+| Isolation, a 32-tree tenant inside its share with one-beat messages beside seven oversized slot owners that have caught up on a long frame, six random model sets | 24 cycles, alone + 2, records identical | 21 cycles alone and shared, 900 records identical, none later than alone | `share_oversized_beat` |
 | Isolation of four tenants inside their shares, alone, beside four tenants without slots, after 28 forced row claims in banks 1 to 7, and alone again | 24 cycles, alone + 2, records identical | 22 cycles for each tenant in every step, records identical, writes answered 258 cycles after their W beat | `claim_wheel_step` |
-| Isolation beside a tenant that commits from an oversized model to a fitting one while jobs on the old model are in scoring, 78 commit and message phases | 24 cycles, alone + 2, records identical | 22 cycles alone and shared, records identical, the case reached in 78 of 78 phases | `share_commit_raise` |
-| Isolation beside seven fitting tenants whose two-message frames close bad, the close swept over 74 phases | 24 cycles, alone + 2, records identical | 22 cycles alone and shared, records identical, 974 tokens none urgent, 228 admitted within four cycles before the watched tenant's | `share_token_close` |
-| Isolation of a tenant briefly backlogged by two arrived contexts, beside seven saturating tenants | records identical, none later than alone | 23 and 23 cycles, 720 records identical, none later than alone | `share_priority` |
+| Isolation beside a tenant that commits from an oversized model to a fitting one while jobs on the old model are in scoring, 78 commit and message phases | 24 cycles, alone + 2, records identical | 21 cycles alone and shared, records identical, the case reached in 78 of 78 phases | `share_commit_raise` |
+| Isolation beside seven fitting tenants whose two-message frames close bad, the close swept over 74 phases | 24 cycles, alone + 2, records identical | 21 cycles alone and shared, records identical, 974 tokens none urgent, 228 admitted within four cycles before the watched tenant's | `share_token_close` |
+| Isolation of a 16-tree tenant inside its share beside seven fitting slot owners that each send two one-beat messages back to back, 200 rounds, four random model sets | 24 cycles, alone + 2, records identical | 22 cycles alone and shared, 800 records identical, none more than two cycles later | `share_burst_owners` |
+| Isolation of four 32-tree tenants inside their shares on consecutive slots with two trees in every leaf sub-bank, and two 16-tree shapes | 24 cycles, alone + 2, records identical | 22 cycles for every tenant alone and together in all three shapes, 120 records each identical | `share_leaf_pairs` |
+| Isolation of a tenant briefly backlogged by two arrived contexts, beside seven saturating tenants | records identical, none later than alone | 21 and 21 cycles, 720 records identical, none later than alone | `share_priority` |
 | Fairness, weights 3:3:3:3 and 1:2:3:6, mixed row fill | within 5% of weight over 10,000-message windows | within 0.01% over five windows each | `fairness_equal`, `fairness_weighted` |
 | Overload, 2,048 nodes in 106 rows per message (DR-9) | drops counted, tenant inside its share unchanged | 3,138 of 9,200 dropped and counted, 1,150 records identical to alone | `overload_partial` |
 | Prefix resolution, leading bytes that settle every compare | a beat early | 3 cycles earlier than tied bytes, with two idle cycles before the last beat | `prefix_early` |
@@ -323,9 +325,9 @@ out with a hold margin of 30 ps (`syn/config.mk`).
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `ud_ingress` | 11,216 | 1,343 | 0 | 36.0% | +607.0 | +3.8 | +33.7 | 0 | 0 | 62 min, 2 threads | 4.17 GiB |
 | `ud_decide` | 5,934 | 682 | 0 | 38.7% | +534.7 | +20.3 | +36.7 | 0 | 0 | 15 min, 2 threads | 2.38 GiB |
-| `ud_sched` | 32,315 | 3,875 | 16 (1,634 µm²) | 39.1% | +515.2 | +8.8 | +66.8 | 0 | 0 | 100 min, 4 threads | 12.0 GiB |
+| `ud_sched` | 32,871 | 3,953 | 16 (1,634 µm²) | 38.9% | +529.5 | +10.3 | +57.4 | 0 | 0 | 95 min, 4 threads | 11.6 GiB |
 | `ud_cmp` | 11,613 | 1,255 | 8 (545 µm²) | 37.6% | +712.2 | +12.7 | +20.2 | 0 | 0 | 63 min, 2 threads | 4.33 GiB |
-| `ud_leafvec` | 8,430 | 1,146 | 0 | 38.5% | +1,034.3 | +8.3 | +16.8 | 0 | 0 | 32 min, 2 threads | 3.41 GiB |
+| `ud_leafvec` | 10,490 | 1,363 | 0 | 37.9% | +1,005.6 | +7.5 | +26.4 | 0 | 0 | 51 min, 2 threads | 3.92 GiB |
 | `ud_score` | 23,137 | 2,999 | 8 (1,405 µm²) | 37.9% | +411.6 | +34.0 | +64.4 | 0 | 0 | 98 min, 2 threads | 8.3 GiB |
 | `ud_egress` | 15,733 | 2,220 | 0 | 37.4% | +436.1 | +0.0 | +0.0 | 0 | 0 | 65 min, 2 threads | 5.46 GiB |
 | `ud_regs` | 19,919 | 2,481 | 0 | 40.7% | +710.3 | +21.1 | +29.3 | 0 | 0 | 65 min, 2 threads | 6.25 GiB |
@@ -394,15 +396,6 @@ probe or by reading the design. Every feature is built.
   each bank without a ready row in every 256 cycles. Restoring the
   wheel's phase in later idle cycles would confine the loss to one busy
   period and was not built.
-- Isolation against short bursts (review row R9-3): tenants whose
-  models pass the fit check but that send two messages back to back are
-  backlogged by two arrived contexts, take rows outside their slots and
-  can finish in the cycle of a tenant inside its share. Their messages
-  are still urgent, so with seven such tenants the round robin at
-  admission can make the watched tenant six cycles later than alone, by
-  working the case through the design. A third rank for urgent messages
-  with a row granted outside their slots, in the score unit and at the
-  output, was not built. No test has this case yet.
 - Isolation at the output after cancels (review row R9-6): urgent records
   of tenants inside their shares wait behind their own cancels after a
   bad frame, and when the cancels end, several tenants have urgent heads
@@ -410,11 +403,6 @@ probe or by reading the design. Every feature is built.
   in the output's first class. Ranking first only the records that reach
   an empty queue with no cancels pending was not built. No test has this
   case yet.
-- Isolation at a leaf sub-bank (review row R9-9): tenants inside their
-  shares that each keep two trees in one leaf sub-bank and finish in
-  consecutive cycles queue their reads there, so the last of four
-  tenants reads three cycles later than alone. The fit rule limits trees
-  per tenant only. Found by reading the design, no test.
 - Scheduler size: the fit check of urgency counts every window of eight
   wheel slots for every bank and tenant in one cycle, 113,024 generic
   gates (about 70,000 cells). Scanning one window a cycle would take a
@@ -424,6 +412,15 @@ probe or by reading the design. Every feature is built.
   raises it when a younger record of its tenant is admitted as urgent,
   so that token can still enter the adder ahead of another tenant's
   urgent message, at most one token a tenant.
+- Leaf faults of one tenant from both reads of a sub-bank in one cycle
+  (review row R10-7): the interface gives the address that is latched,
+  but no test has two faults of one tenant in one cycle.
+- Finishes set by a field landing (review row R10-3): an urgent message
+  whose finish waits for a field of its feature mask, or for the last
+  bytes of a field that a prefix pass settled, waits for its tenant's next
+  aligned cycle, so urgent messages never meet at admission. This is
+  checked by an assertion in every top-level test, but no directed test
+  has such a model beside other tenants inside their shares.
 - Tokens: a dropped message passes scoring admission and its tenant's
   output queue as a token, so a tenant's drops take admissions and
   output-queue entries like records. A faulted tenant at a high message
