@@ -142,20 +142,20 @@ test that `make test` runs on seed 1.
 | Leaf reads of two tenants outside their leaf ranges in the same cycle and 1 to 3 cycles apart | each violating tenant faulted alone, others' records identical | both tenants latch cause 3 with their own address in every run, 740 checks passed | `fault_leaf_pair` |
 | Reference model against onnxruntime | exact sums | 2,142 vectors equal | `onnx-check` |
 
-A clean-clone run of `.ci/run` (empty HOME, eight cores, beside the
-end of this build's `ud_sched` layout) on this build's RTL and tests
-passed in 2,472 s: lint 98 s, test 845 s, elab 141 s, coverage 4 s,
-formal 305 s and mutants 1,056 s. Its `make test` ended with
-`573 passed, 3 failed`, the three being the listed known issues
-`bubble_one_beat`, `claim_row_bound` and `share_case_a`, over 68
+A clean-clone run of `.ci/run` (empty HOME, eight cores, beside this
+build's `ud_score` layout and the end of `make synth`) on this build's
+RTL and tests passed in 3,271 s: lint 81 s, test 1,086 s, elab 111 s,
+coverage 3 s, formal 333 s and mutants 1,638 s. Its `make test` ended
+with `578 passed, 3 failed`, the three being the listed known issues
+`bubble_one_beat`, `claim_row_bound` and `share_case_a`, over 70
 top-level test runs, the unit, model and output-bench suites, and the
-onnxruntime check. The run was not measured on two cores. The previous
+onnxruntime check. The run was not measured on two cores. An earlier
 build's clean-clone run pinned to two cores took 139 s for lint and
 3,717 s for test, and its CPU time put the whole run at 92 to 100
 minutes or more on two idle cores.
 
-`make coverage` measured 99.0% of RTL lines (2,289 of 2,312) and 98.3% of
-branches (1,409 of 1,433) as Verilator counts them, and every one of the
+`make coverage` measured 98.9% of RTL lines (2,424 of 2,450) and 98.3% of
+branches (1,495 of 1,521) as Verilator counts them, and every one of the
 53 cover properties of the test plan's cover points was hit, with no
 waiver. `make formal` runs 15 SymbiYosys jobs (see the test plan), and
 all 15 pass. `make mutants` runs the 30 planted faults of
@@ -209,29 +209,32 @@ groups of 1,000, in 2 instead of 16 minutes.
 | Top | Size | Cells | Setup slack (ps, WC) | Hold slack (ps, BC) | Output hold slack (ps, BC, reported only) | Peak memory | Target |
 |---|---|---|---|---|---|---|---|
 | `ud_ingress` | full | 74,821 | +621.7 | +40.2 | -89.5 | 0.56 GiB | `make synth` |
-| `ud_sched` | full, eight tenants linked | 679,544 | +152.0 | +19.1 | -89.5 | 3.74 GiB | `make synth` |
+| `ud_sched` | full, eight tenants linked | 687,073 | +162.9 | +19.1 | -89.5 | 3.78 GiB | `make synth` |
 | `ud_sched_tenant` | one of eight | 68,681 | +130.2 | +36.9 | -88.1 | 0.63 GiB | `make synth` |
 | `ud_cmp` | full, eight banks linked | 943,219 | +621.3 | +30.8 | -89.5 | 4.58 GiB | `make synth` |
 | `ud_cmp_bank` | one of eight | 117,902 | +715.9 | +30.8 | -89.5 | 0.80 GiB | `make synth` |
-| `ud_leafvec` | full | 222,759 | +987.7 | +36.0 | -89.5 | 1.51 GiB | `make synth` |
-| `ud_score` | full | 223,054 | +142.2 | +34.9 | -89.5 | 1.29 GiB | `make synth` |
+| `ud_leafvec` | full | 283,431 | +971.7 | +36.0 | -89.5 | 1.76 GiB | `make synth` |
+| `ud_score` | full | 369,026 | +79.7 | +27.3 | -89.5 | 1.92 GiB | `make synth` |
 | `ud_decide` | full | 5,341 | +480.3 | +48.8 | -84.5 | 0.27 GiB | `make synth` |
 | `ud_egress` | full | 118,323 | +60.7 | +36.2 | -89.5 | 0.73 GiB | `make synth` |
 | `ud_regs` | full | 126,709 | +633.2 | +36.9 | -89.5 | 0.88 GiB | `make synth` |
-| `ud_top` | full, eight units linked | 2,393,771 | +371.7 | +19.1 | -89.5 | 9.24 GiB | `make synth` |
+| `ud_top` | full, eight units linked | 2,607,944 | +276.8 | +19.1 | -89.5 | 9.95 GiB | `make synth` |
 
 Cells are leaf instances after repair, RAM macros included, as OpenSTA
 counts them. Every row comes from one `make synth` run on this build's
 final RTL (`SYNTH_JOBS=2`). The output hold slack is that of a flop that
 drives an output port directly, with ideal clocks and no hold repair,
 against the -128 ps minimum output delay, and the layouts repair it (see
-Layout). Per-tenant scoring jobs took `ud_score` from 88,774 to 223,054
-cells, nearly all of it the per-job partial sums of the eight leaf banks,
-and its worst path now runs from the descriptor inputs through the
-adder-entry read of the base scores. The fit check of urgency
-(`ud_sched_fit`) took `ud_sched` from 609,064 to 679,544 cells. Its worst
-path still starts at a registered ingress input and runs through a
-tenant, at +152.0 ps against +217.1 ps in the previous build's run.
+Layout). The second leaf read of every sub-bank took `ud_score` from
+223,054 to 369,026 cells: 64 leaf RAM macros instead of 32, and per-bank
+partial sums that take four leaves a cycle instead of two. Its worst
+path runs from the descriptor inputs through the adder-entry read of the
+base scores, which the change did not touch, at +79.7 ps against +142.2
+ps in the previous build's run. The second exit-leaf finder of every
+sub-bank took `ud_leafvec` from 222,759 to 283,431 cells. The aligned
+offers and the same-slots term of the fit check took `ud_sched` from
+679,544 to 687,073 cells, and its worst path still starts at a
+registered ingress input and runs through a tenant.
 
 The inputs of `ud_sched` that come straight from flops of the sending
 unit take a registered input budget of 500 ps (the ingress record from
@@ -259,12 +262,12 @@ windows from 25,504 to 14,304 gates. This build's three-row windows take
 |---|---|---|
 | `ud_cmp` (eight banks) | 749,943 | lanes with their field muxes 353,536, bank logic 186,728, vector muxes 138,240, leaf masks 67,328 |
 | `ud_sched`, before the row-table change | 747,661 | eight tenants 707,480 (each 88,435: row windows 25,504, queue 10,710), bank arbiters 19,288, row tables 10,212 |
-| `ud_sched`, this build | 832,064 | eight tenants 674,896 (each 84,362: contexts 39,984, row windows 14,896, queue 10,522, issue 9,237), fit check 113,024, bank arbiters 19,328, row tables 10,212 |
-| `ud_leafvec` | 408,784 | leaf-vector flops and merge 405,856, finders 2,928 |
+| `ud_sched`, this build | 836,664 | eight tenants 674,896 (each 84,362: contexts 39,984, row windows 14,896, queue 10,522, issue 9,237), fit check 116,632, bank arbiters 19,328, row tables 10,212, urgency and alignment 1,330 |
+| `ud_leafvec` | 443,568 | leaf-vector flops, merge and exit-leaf selects 437,712, finders 5,856 |
 | `ud_regs` | 106,213 | eight tenants 82,000, global registers 17,414, load port 5,834 |
 | `ud_ingress` | 71,597 | field extractors 41,280, parser 30,317 |
 | `ud_egress` | 80,304 | queues and retirement 49,441, cancels and their finders 30,112, arbiter 751 |
-| `ud_score` | 220,277 | control and job state 104,192, leaf banks with per-job partial sums 97,724, sums 10,223, leaf fault report 4,283, job ranking 3,855 |
+| `ud_score` | 346,453 | leaf banks with per-job partial sums 195,316, control and job state 129,144, sums 10,223, leaf fault report 7,851, job ranking 3,855 |
 | `ud_decide` | 5,788 | control 2,677, top-two halves 2,074, merge 1,037 |
 
 Each row comes from the `make synth` run in the table above, except the
@@ -332,12 +335,16 @@ out with a hold margin of 30 ps (`syn/config.mk`).
 | `ud_egress` | 15,733 | 2,220 | 0 | 37.4% | +436.1 | +0.0 | +0.0 | 0 | 0 | 65 min, 2 threads | 5.46 GiB |
 | `ud_regs` | 19,919 | 2,481 | 0 | 40.7% | +710.3 | +21.1 | +29.3 | 0 | 0 | 65 min, 2 threads | 6.25 GiB |
 
-The run time is the flow's wall time, with three flows of two threads
-each sharing the machine with tests and synthesis, except `ud_sched`,
-which is this build's layout of its RTL with the fit check and the shared
-wheel hold, run alone with four threads beside `make synth` and tests.
-The other units' RTL did not change, so their layouts of the previous
-build stand. The peak memory is that of the largest flow step, so
+The run time is the flow's wall time. The rows of `ud_sched`,
+`ud_leafvec` and `ud_score` are this build's layouts of their changed
+RTL. `ud_sched` ran with four threads beside one or two other flows,
+`make synth` and tests, `ud_leafvec` with two threads beside the first
+`ud_score` flow, which was stopped in detailed routing because the two
+routers together came within 0.1 GiB of the machine's memory, and
+`ud_score` again with four threads beside `make synth` and CI. The
+other units' RTL did not change, so their layouts of the previous build
+stand, with three flows of two threads each sharing the machine with
+tests and synthesis. The peak memory is that of the largest flow step, so
 `make pnr` runs one flow at a time by default.
 
 `make gates` synthesizes the top at the layout size in the flow and
@@ -365,7 +372,12 @@ probe or by reading the design. Every feature is built.
 
 - Timing: every unit meets 2.56 ns in `make synth`, but `ud_egress` only
   by 60.7 ps, because every output-queue entry carries a 32-bit overflow
-  gap.
+  gap, and `ud_score` by 79.7 ps, on its adder-entry read of the base
+  scores.
+- Leaf memory: every leaf sub-bank keeps two copies of its RAM so that
+  it can read two trees a cycle, because the ASAP7 fakeram macros have
+  one port. That doubles the leaf RAM macros to 64, and every host leaf
+  write goes into both copies.
 - Layout: fast-corner hold slack at the unit outputs is small after
   layout, because every output must now hold 128 ps after the edge:
   +0.0 ps for `ud_egress` and +3.8 ps for `ud_ingress`. `ud_decide`, the
@@ -373,9 +385,11 @@ probe or by reading the design. Every feature is built.
   without a margin and is laid out with a 30 ps hold margin. The budget
   takes no account of the clock tree that joins the units at the top,
   which is not built here.
-- CI time: the whole `.ci/run` took 2,472 s on eight cores, and it has
-  not been measured on two cores. From an earlier build's CPU time it
-  needs 92 to 100 minutes or more on two idle cores.
+- CI time: the whole `.ci/run` took 3,271 s on eight cores beside a
+  layout, and it has not been measured on two cores. From an earlier
+  build's CPU time it needs 92 to 100 minutes or more on two idle cores,
+  which leaves little of CI's two hours, and this build's top-level tests
+  and mutants took longer than that build's.
 - Isolation of tenants whose slots differ between banks (`share_case_a`):
   eight tenants that meet the other fit conditions, each owning one slot
   in eight of every bank but a different slot in each bank, finish every
@@ -404,8 +418,9 @@ probe or by reading the design. Every feature is built.
   an empty queue with no cancels pending was not built. No test has this
   case yet.
 - Scheduler size: the fit check of urgency counts every window of eight
-  wheel slots for every bank and tenant in one cycle, 113,024 generic
-  gates (about 70,000 cells). Scanning one window a cycle would take a
+  wheel slots for every bank and tenant in one cycle, and compares every
+  tenant's slots across the banks, 116,632 generic gates (about 70,000
+  cells). Scanning one window a cycle would take a
   small fraction of that, but a write to `WHEEL` would then take up to
   64 cycles to reach urgency. It was not built.
 - Tokens raised by a record: a token is never urgent, but the score unit
