@@ -286,7 +286,7 @@ microarchitecture from the one configuration struct, with two banks of
 four rows of four lanes, four tree slots, two tenants with two contexts
 and an eight-entry queue each, four message types of four fields, eight
 classes, 64 leaf words and four output records. At that size the flow's
-synthesis maps the whole top to 101,332 cells (`make gates`), which is
+synthesis maps the whole top to 115,971 cells (`make gates`), which is
 why it is not laid out whole. Smaller tree-slot, class, queue or output
 counts would need width changes in several units, which were not made.
 At the layout size every address and field is packed by its counts:
@@ -359,7 +359,7 @@ cycles after it. The fakeram and fakeregfile macros use the models in
 `dv/gates` in both runs.
 
 `make gates` passed on this build's RTL, whose layout-size netlist has
-101,332 cells. The smoke test matched its 8 records, and the reset check
+115,971 cells. The smoke test matched its 8 records, and the reset check
 found every control output known in each checked cycle. The testbench's
 net probe is left out of the gate-level build, because the netlist has
 no inter-unit nets. With the reset held high instead, the same reset
