@@ -529,19 +529,10 @@ module ud_sched
   logic [NumTenants-1:0][NumContexts-1:0] finish_q;
   logic [NumTenants-1:0][NumContexts-1:0] finish_aligned_q;
   logic [2:0] wheel_steady_q;
-  logic [OfferDelay-1:0][NumTenants-1:0] decided_owner_q;
   ud_wheel_bank_t wheel_q[NumBanks];
 
-  // Walk back from bank 0's slot to the first owned one, on the wheel of the cycle before
-  always_comb begin
-    decided_owner = '0;
-    for (int k = WheelSlots - 1; k >= 0; k--) begin
-      if (wheel_q[0][g_bank[0].u_bank.wheel_pos_q-WheelW'(k)].valid) begin
-        decided_owner = NumTenants'(1)
-            << wheel_q[0][g_bank[0].u_bank.wheel_pos_q-WheelW'(k)].tenant;
-      end
-    end
-  end
+  // Take the nearest owner before bank 0's slot from the urgency unit's plain walk
+  assign decided_owner = u_urgency.nearest;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_check_own
     assign aligned_grant[b] = bank_grant[b] && decided_owner[bank_tenant[b]];
@@ -555,13 +546,11 @@ module ud_sched
       finish_q          <= '0;
       finish_aligned_q  <= '0;
       wheel_steady_q    <= '0;
-      decided_owner_q   <= '0;
       for (int b = 0; b < NumBanks; b++) begin
         wheel_q[b] <= '0;
       end
     end else begin
       aligned_issue_q   <= aligned_grant;
-      decided_owner_q   <= {decided_owner_q[OfferDelay-2:0], decided_owner};
       wheel_q           <= wheel_i;
       aligned_compare_q <= aligned_issue_q;
       aligned_merge_q   <= aligned_compare_q;
@@ -601,7 +590,7 @@ module ud_sched
   for (genvar t = 0; t < NumTenants; t++) begin : g_check_urgent
     a_urgent_slot :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        score_req_o[t].valid && score_req_o[t].urgent |-> decided_owner_q[OfferDelay-1][t])
+        score_req_o[t].valid && score_req_o[t].urgent |-> u_urgency.nearest_q[OfferDelay-1][t])
     else $error("ud_sched: urgent request of tenant %0d outside its aligned cycles", t);
 
     // A record whose last counted passes went in slots aligned for its tenant, owned or free, is

@@ -174,7 +174,7 @@ module ud_sched_urgency
     a_urgent_aligned :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         offer_o[t] && urgent_o[t] |-> aligned[t])
-    else $error("ud_sched_urgency: urgent offer of tenant %0d outside its own-slot cycles", t);
+    else $error("ud_sched_urgency: urgent offer of tenant %0d outside its aligned cycles", t);
 
     a_plain_at_once :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
